@@ -1,0 +1,9 @@
+// Port configuration
+interface gq_cfg_if;
+  import gq_pkg::*;
+
+  gq_cfg_t cfg;
+
+  modport regs(output cfg);
+  modport unit(input cfg);
+endinterface
