@@ -14,11 +14,11 @@ module gq_ram_1r1w #(
     output logic [WIDTH-1:0]  rd_data
 );
 
+`ifdef GQ_RAM_MACROS
   localparam int unsigned MACRO_W = 64;
   localparam int unsigned TILES = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam bit USE_MACRO = (WIDTH * DEPTH > 4096) && (DEPTH == 64 || DEPTH == 128);
 
-`ifdef GQ_RAM_MACROS
   if (USE_MACRO) begin : g_macro
     logic [TILES*MACRO_W-1:0] wr_wide;
     logic [TILES*MACRO_W-1:0] rd_wide;

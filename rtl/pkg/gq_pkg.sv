@@ -306,6 +306,7 @@ package gq_pkg;
 
   localparam int unsigned EVENT_W = $bits(gq_event_t);
   localparam int unsigned EVQ_DEPTH = 64;
+  localparam int unsigned EVQ_SRC_DEPTH = 4;
 
   // Statistics counters
   typedef enum int unsigned {
@@ -356,12 +357,13 @@ package gq_pkg;
   localparam int unsigned CNT_N = NUM_COUNTERS;
 
   // Unit latencies
-  localparam int unsigned D_RX = 8;
-  localparam int unsigned D_TX = 12;
+  localparam int unsigned D_RX = 4;
+  localparam int unsigned D_TX = 9;
   localparam int unsigned PPS_SYNC_STAGES = 2;
-  localparam int unsigned D_TOD = 2;
-  localparam int unsigned PARSE_LAT = 4;
-  localparam int unsigned TOD_CMD_MAX = 16;
+  localparam int unsigned D_TOD = 7;
+  localparam int unsigned PARSE_LAT = 3;
+  localparam int unsigned CAPTURE_LAT = 4;
+  localparam int unsigned TOD_CMD_MAX = 10;
 
   // Register map
   localparam logic [11:0] REG_ID = 12'h000;
@@ -420,6 +422,20 @@ package gq_pkg;
   localparam logic [31:0] GQ_VERSION = 32'h0001_0000;
 
   localparam int unsigned SERVO_STATES = 16;
+  // Servo parameter resets, SERVO_PARAM7 down to SERVO_PARAM0
+  localparam logic [SERVO_PARAMS*32-1:0] SERVO_PARAM_RESET = {
+    32'h4000_0000,
+    32'd256,
+    32'h0000_0804,
+    32'd1000,
+    32'd256,
+    32'h0100_0000,
+    32'h0000_4000,
+    32'd256
+  };
+  localparam int unsigned SERVO_QUEUE_DEPTH = 4;
+  localparam int unsigned SERVO_UPDATE_MAX = 2048;
+  localparam int unsigned SERVO_STEP_WAIT = 1024;
 
   // CTRL fields
   localparam int unsigned CTRL_ROLE_LSB = 0;
