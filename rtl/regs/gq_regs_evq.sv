@@ -1,0 +1,163 @@
+// Event queue
+
+module gq_regs_evq
+  import gq_pkg::*;
+#(
+    parameter  int unsigned SOURCES = 6,
+    localparam int unsigned COUNT_W = $clog2(EVQ_DEPTH + 1),
+    localparam int unsigned DROPS   = SOURCES + 1
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic      [SOURCES-1:0] src_valid,
+    input  gq_event_t [SOURCES-1:0] src_rec,
+    input  logic                    pop,
+    output gq_event_t               head,
+    output logic      [COUNT_W-1:0] count,
+    output logic      [  DROPS-1:0] drop
+);
+
+  localparam int unsigned RESERVED_W = $bits(src_rec[0].reserved);
+  localparam int unsigned REC_W = EVENT_W - RESERVED_W;
+  localparam int unsigned ADDR_W = $clog2(EVQ_DEPTH);
+  localparam int unsigned SRC_COUNT_W = $clog2(EVQ_SRC_DEPTH + 1);
+
+  logic [SOURCES-1:0]                  fifo_empty;
+  logic [SOURCES-1:0]                  fifo_full;
+  logic [SOURCES-1:0]                  fifo_drop;
+  logic [SOURCES-1:0]                  grant;
+  logic [SOURCES-1:0]                  above_q;
+  logic [  REC_W-1:0]                  fifo_data    [SOURCES];
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SOURCES-1:0][SRC_COUNT_W-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  REC_W-1:0]                  write_rec;
+  logic                                write_req;
+  logic                                write_act;
+  logic                                queue_drop;
+  logic                                pop_act;
+  logic                                full;
+  logic                                bypass;
+  logic                                load_pending;
+  logic [ ADDR_W-1:0]                  wr_ptr;
+  logic [ ADDR_W-1:0]                  rd_ptr;
+  logic [  REC_W-1:0]                  ram_rd_data;
+  logic [  REC_W-1:0]                  head_q;
+
+  // Source buffers
+  for (genvar s = 0; s < SOURCES; s++) begin : g_src
+    gq_fifo #(
+        .WIDTH(REC_W),
+        .DEPTH(EVQ_SRC_DEPTH)
+    ) u_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (src_valid[s]),
+        .push_data(src_rec[s][EVENT_W-1:RESERVED_W]),
+        .pop      (grant[s]),
+        .pop_data (fifo_data[s]),
+        .empty    (fifo_empty[s]),
+        .full     (fifo_full[s]),
+        .count    (fifo_count[s])
+    );
+
+    assign fifo_drop[s] = src_valid[s] && fifo_full[s];
+  end
+
+  // Pick one waiting source, round robin
+  always_comb begin
+    logic [SOURCES-1:0] request;
+    logic [SOURCES-1:0] request_above;
+    logic               found;
+
+    request = ~fifo_empty;
+    request_above = request & above_q;
+    grant = '0;
+    found = 1'b0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (request_above[s] && !found) begin
+        grant[s] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    for (int s = 0; s < SOURCES; s++) begin
+      if (request[s] && !found) begin
+        grant[s] = 1'b1;
+        found = 1'b1;
+      end
+    end
+  end
+
+  // Move the priority past the granted source
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      above_q <= '0;
+    end else if (write_req) begin
+      for (int s = 0; s < SOURCES; s++) begin
+        above_q[s] <= 1'b0;
+        for (int t = 0; t < s; t++) begin
+          if (grant[t]) above_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Select the granted record
+  always_comb begin
+    write_rec = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (grant[s]) write_rec = write_rec | fifo_data[s];
+    end
+  end
+
+  // Queue admission
+  assign write_req  = |grant;
+  assign full       = (count == COUNT_W'(EVQ_DEPTH));
+  assign pop_act    = pop && (count != '0);
+  assign write_act  = write_req && (!full || pop_act);
+  assign queue_drop = write_req && full && !pop_act;
+  assign drop       = {queue_drop, fifo_drop};
+
+  // Pointers and count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr       <= '0;
+      rd_ptr       <= '0;
+      count        <= '0;
+      load_pending <= 1'b0;
+    end else begin
+      if (write_act) wr_ptr <= wr_ptr + 1'b1;
+      if (pop_act) rd_ptr <= rd_ptr + 1'b1;
+      count        <= count + COUNT_W'(write_act) - COUNT_W'(pop_act);
+      load_pending <= pop_act && (count > COUNT_W'(1));
+    end
+  end
+
+  // Record storage
+  gq_ram_1r1w #(
+      .WIDTH(REC_W),
+      .DEPTH(EVQ_DEPTH)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (write_act),
+      .wr_addr(wr_ptr),
+      .wr_data(write_rec),
+      .rd_en  (pop_act),
+      .rd_addr(rd_ptr + 1'b1),
+      .rd_data(ram_rd_data)
+  );
+
+  // Keep the head record in flops
+  // A pop reads the next record from the RAM, which lands in the head one cycle
+  // later. APB leaves a setup phase between two accesses, so no read sees the gap.
+  assign bypass = write_act && ((count == '0) || ((count == COUNT_W'(1)) && pop_act));
+
+  always_ff @(posedge clk) begin
+    if (bypass) head_q <= write_rec;
+    else if (load_pending) head_q <= ram_rd_data;
+  end
+
+  assign head = gq_event_t'({head_q, {RESERVED_W{1'b0}}});
+
+endmodule
