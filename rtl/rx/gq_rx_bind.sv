@@ -1,0 +1,42 @@
+// Ingress path checker binding
+
+bind gq_rx gq_rx_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rx_in_tready  (rx_in_tready),
+    .rx_out_tvalid (rx_out_tvalid),
+    .rx_out_tlast  (rx_out_tlast),
+    .rx_out_tuser  (rx_out_tuser),
+    .take          (take),
+    .sof           (sof),
+    .cap_valid     (cap_valid),
+    .parse_valid   (parse_valid),
+    .exit_valid    (exit_valid),
+    .exit_sof      (exit_beat.sof),
+    .exit_last     (exit_beat.last),
+    .cut           (cut),
+    .discard       (discard),
+    .dropping      (dropping),
+    .buf_push      (buf_push),
+    .mreq_valid    (mreq.valid),
+    .count_frames  (evt.count[CNT_RX_FRAMES]),
+    .count_overflow(evt.count[CNT_RX_OVERFLOW])
+);
+
+bind gq_rx_buf gq_rx_buf_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .held        (held),
+    .head_count  (head_count),
+    .ram_count   (ram_count),
+    .read_pending(read_pending),
+    .read_go     (read_go),
+    .to_ram      (to_ram),
+    .out_valid   (out_valid),
+    .out_ready   (out_ready),
+    .out_word    (out_word)
+);

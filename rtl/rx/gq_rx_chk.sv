@@ -1,0 +1,65 @@
+// Ingress path checker
+
+module gq_rx_chk
+  import gq_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     rx_in_tready,
+    input logic                     rx_out_tvalid,
+    input logic                     rx_out_tlast,
+    input logic [RX_OUT_USER_W-1:0] rx_out_tuser,
+    input logic                     take,
+    input logic                     sof,
+    input logic                     cap_valid,
+    input logic                     parse_valid,
+    input logic                     exit_valid,
+    input logic                     exit_sof,
+    input logic                     exit_last,
+    input logic                     cut,
+    input logic                     discard,
+    input logic                     dropping,
+    input logic                     buf_push,
+    input logic                     mreq_valid,
+    input logic                     count_frames,
+    input logic                     count_overflow
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Ready follows reset, never a stall
+  a_ready :
+  assert property (@(posedge clk) rx_in_tready == rst_n);
+  a_out_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !rx_out_tvalid);
+
+  // Capture and parse results line up with the delayed beats
+  a_capture_on_sof :
+  assert property (disable iff (!rst_n) cap_valid == (exit_valid && exit_sof));
+  a_parse_before_last :
+  assert property (disable iff (!rst_n) exit_valid && exit_last |-> $past(parse_valid));
+  a_sof_is_taken :
+  assert property (disable iff (!rst_n) sof |-> take);
+
+  // Sideband only on last beats
+  a_user_last_only :
+  assert property (disable iff (!rst_n) rx_out_tvalid && !rx_out_tlast |-> rx_out_tuser == '0);
+
+  // Overflow rules
+  a_discard_whole :
+  assert property (disable iff (!rst_n) discard |-> exit_sof);
+  a_cut_once :
+  assert property (disable iff (!rst_n) cut |-> !discard && buf_push);
+  a_drop_rest :
+  assert property (disable iff (!rst_n) dropping && exit_valid |-> !buf_push);
+  a_overflow_count :
+  assert property (disable iff (!rst_n) count_overflow == $past(cut || discard));
+
+  // One request and one frame count per frame end
+  a_request_at_end :
+  assert property (disable iff (!rst_n) mreq_valid |-> $past(exit_valid && exit_last));
+  a_frame_count :
+  assert property (disable iff (!rst_n) count_frames == $past(exit_valid && exit_last));
+
+endmodule
