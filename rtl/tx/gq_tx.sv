@@ -2,49 +2,211 @@
 
 module gq_tx
   import gq_pkg::*;
+  import gq_tx_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     tx_in_tvalid,
-    output logic                     tx_in_tready,
-    input  logic [DATA_W-1:0]        tx_in_tdata,
-    input  logic [KEEP_W-1:0]        tx_in_tkeep,
-    input  logic                     tx_in_tlast,
-    input  gq_tx_in_user_t           tx_in_tuser,
-    output logic                     tx_out_tvalid,
-    input  logic                     tx_out_tready,
-    output logic [DATA_W-1:0]        tx_out_tdata,
-    output logic [KEEP_W-1:0]        tx_out_tkeep,
-    output logic                     tx_out_tlast,
-    output logic [TX_OUT_USER_W-1:0] tx_out_tuser,
-    input  logic [LANE_W-1:0]        tx_ts_lane,
-    input  logic [PCS_W-1:0]         tx_ts_pcs,
-    gq_cfg_if.unit                   cfg,
-    gq_time_if.user                  time_in,
-    gq_mreq_if.src                   mreq,
-    gq_tpl_if.tx                     tpl,
-    gq_inj_if.tx                     inj,
-    gq_evt_if.src                    evt
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               tx_in_tvalid,
+    output logic                               tx_in_tready,
+    input  logic           [       DATA_W-1:0] tx_in_tdata,
+    input  logic           [       KEEP_W-1:0] tx_in_tkeep,
+    input  logic                               tx_in_tlast,
+    input  gq_tx_in_user_t                     tx_in_tuser,
+    output logic                               tx_out_tvalid,
+    input  logic                               tx_out_tready,
+    output logic           [       DATA_W-1:0] tx_out_tdata,
+    output logic           [       KEEP_W-1:0] tx_out_tkeep,
+    output logic                               tx_out_tlast,
+    output logic           [TX_OUT_USER_W-1:0] tx_out_tuser,
+    input  logic           [       LANE_W-1:0] tx_ts_lane,
+    input  logic           [        PCS_W-1:0] tx_ts_pcs,
+           gq_cfg_if.unit                      cfg,
+           gq_time_if.user                     time_in,
+           gq_mreq_if.src                      mreq,
+           gq_tpl_if.tx                        tpl,
+           gq_inj_if.tx                        inj,
+           gq_evt_if.src                       evt
 );
 
-  // Not built yet
-  assign tx_in_tready = 1'b0;
-  assign tx_out_tvalid = 1'b0;
-  assign tx_out_tdata = '0;
-  assign tx_out_tkeep = '0;
-  assign tx_out_tlast = 1'b0;
-  assign tx_out_tuser = '0;
-  assign mreq.valid = 1'b0;
-  assign mreq.req = '0;
-  assign tpl.valid = 1'b0;
-  assign tpl.data = '0;
-  assign tpl.keep = '0;
-  assign tpl.last = 1'b0;
-  assign tpl.err = 1'b0;
-  assign tpl.parse = '0;
-  assign inj.ready = 1'b0;
-  assign evt.valid = 1'b0;
-  assign evt.event_rec = '0;
-  assign evt.count = '0;
+  // The pipe must cover the parse, the field span, the compute stages and the output register
+  if (D_TX != PARSE_LAT + TX_SPAN + TX_COMPUTE + 1) begin : g_depth_check
+    $error("D_TX does not match the rewrite timing");
+  end
+
+  // Acceptance and merge
+  logic         room;
+  logic         acc_valid;
+  logic         acc_tmpl;
+  gq_tx_beat_t  acc_beat;
+  logic         frame_push;
+  gq_tx_frame_t frame_info;
+  logic         parse_in_valid;
+  logic         parse_in_last;
+  logic         span_push;
+  gq_tx_span_t  span;
+
+  gq_tx_merge u_merge (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tx_in_tvalid(tx_in_tvalid),
+      .tx_in_tready(tx_in_tready),
+      .tx_in_tdata (tx_in_tdata),
+      .tx_in_tkeep (tx_in_tkeep),
+      .tx_in_tlast (tx_in_tlast),
+      .tx_in_tuser (tx_in_tuser),
+      .inj_valid   (inj.valid),
+      .inj_ready   (inj.ready),
+      .inj_data    (inj.data),
+      .inj_keep    (inj.keep),
+      .inj_last    (inj.last),
+      .inj_desc    (inj.desc),
+      .room        (room),
+      .acc_valid   (acc_valid),
+      .acc_tmpl    (acc_tmpl),
+      .acc_beat    (acc_beat),
+      .frame_push  (frame_push),
+      .frame_info  (frame_info),
+      .parse_valid (parse_in_valid),
+      .parse_last  (parse_in_last),
+      .span_push   (span_push),
+      .span        (span)
+  );
+
+  // Parser on the merged stream
+  logic      parse_valid;
+  gq_parse_t parse;
+
+  gq_pkt_parse u_parse (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (parse_in_valid),
+      .in_data  (acc_beat.data),
+      .in_keep  (acc_beat.keep),
+      .in_last  (parse_in_last),
+      .out_valid(parse_valid),
+      .out_parse(parse)
+  );
+
+  // Rewrite descriptors
+  logic        tpl_parse_valid;
+  logic        desc_push;
+  gq_tx_desc_t desc;
+  logic        frame_full;
+  logic        frame_empty;
+  logic        operand_stale;
+
+  gq_tx_rewrite u_rewrite (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_push     (frame_push),
+      .frame_info     (frame_info),
+      .parse_valid    (parse_valid),
+      .parse          (parse),
+      .delay_asym     (cfg.cfg.delay_asym),
+      .tpl_parse_valid(tpl_parse_valid),
+      .desc_push      (desc_push),
+      .desc           (desc),
+      .frame_full     (frame_full),
+      .frame_empty    (frame_empty),
+      .operand_stale  (operand_stale)
+  );
+
+  // Templates to the engine
+  logic tpl_push;
+
+  assign tpl_push = acc_valid && acc_tmpl;
+
+  gq_tx_tpl u_tpl (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (tpl_push),
+      .push_beat  (acc_beat),
+      .parse_valid(tpl_parse_valid),
+      .parse      (parse),
+      .tpl_valid  (tpl.valid),
+      .tpl_data   (tpl.data),
+      .tpl_keep   (tpl.keep),
+      .tpl_last   (tpl.last),
+      .tpl_err    (tpl.err),
+      .tpl_parse  (tpl.parse)
+  );
+
+  // Rewrite pipe
+  logic        pipe_push;
+  logic        start;
+  logic        done;
+  logic        done_err;
+  gq_tx_info_t done_info;
+  logic        hold_valid;
+  gq_tx_beat_t hold_beat;
+  logic        hold_move;
+  logic        desc_ready;
+  gq_tx_desc_t desc_head;
+  logic        span_ready;
+  logic        desc_full;
+  logic        span_full;
+
+  assign pipe_push = acc_valid && !acc_tmpl;
+
+  gq_tx_pipe u_pipe (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (pipe_push),
+      .push_beat    (acc_beat),
+      .room         (room),
+      .span_push    (span_push),
+      .span         (span),
+      .desc_push    (desc_push),
+      .desc         (desc),
+      .tx_out_tvalid(tx_out_tvalid),
+      .tx_out_tready(tx_out_tready),
+      .tx_out_tdata (tx_out_tdata),
+      .tx_out_tkeep (tx_out_tkeep),
+      .tx_out_tlast (tx_out_tlast),
+      .tx_out_tuser (tx_out_tuser),
+      .start        (start),
+      .done         (done),
+      .done_err     (done_err),
+      .done_info    (done_info),
+      .hold_valid   (hold_valid),
+      .hold_beat    (hold_beat),
+      .hold_move    (hold_move),
+      .desc_ready   (desc_ready),
+      .desc_head    (desc_head),
+      .span_ready   (span_ready),
+      .desc_full    (desc_full),
+      .span_full    (span_full)
+  );
+
+  // Capture, events and counters
+  logic tpl_done;
+
+  assign tpl_done = tpl.valid && tpl.last;
+
+  gq_tx_event u_event (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .done      (done),
+      .done_err  (done_err),
+      .done_info (done_info),
+      .tpl_done  (tpl_done),
+      .tx_ts_lane(tx_ts_lane),
+      .tx_ts_pcs (tx_ts_pcs),
+      .tod       (time_in.tod),
+      .tod_valid (time_in.valid),
+      .tod_epoch (time_in.epoch),
+      .cfg       (cfg.cfg),
+      .mreq_valid(mreq.valid),
+      .mreq_req  (mreq.req),
+      .evt_valid (evt.valid),
+      .evt_rec   (evt.event_rec),
+      .evt_count (evt.count)
+  );
+
+  // Status used only by the checker
+  logic unused_status;
+  assign unused_status = ^{time_in.freq, frame_full, frame_empty, operand_stale, hold_valid, hold_beat,
+      hold_move, desc_ready, desc_head, span_ready, desc_full, span_full};
 
 endmodule

@@ -1,0 +1,219 @@
+// Egress acceptance and merge
+
+module gq_tx_merge
+  import gq_pkg::*;
+  import gq_tx_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        tx_in_tvalid,
+    output logic                        tx_in_tready,
+    input  logic           [DATA_W-1:0] tx_in_tdata,
+    input  logic           [KEEP_W-1:0] tx_in_tkeep,
+    input  logic                        tx_in_tlast,
+    input  gq_tx_in_user_t              tx_in_tuser,
+    input  logic                        inj_valid,
+    output logic                        inj_ready,
+    input  logic           [DATA_W-1:0] inj_data,
+    input  logic           [KEEP_W-1:0] inj_keep,
+    input  logic                        inj_last,
+    input  gq_inj_desc_t                inj_desc,
+    input  logic                        room,
+    output logic                        acc_valid,
+    output logic                        acc_tmpl,
+    output gq_tx_beat_t                 acc_beat,
+    output logic                        frame_push,
+    output gq_tx_frame_t                frame_info,
+    output logic                        parse_valid,
+    output logic                        parse_last,
+    output logic                        span_push,
+    output gq_tx_span_t                 span
+);
+
+  localparam logic [7:0] IP_PROTO_UDP = 8'd17;
+  localparam logic [3:0] IHL_MIN = 4'd5;
+  localparam int unsigned HDR_FIRST = 12;
+  localparam int unsigned HDR_BYTES = 20;
+  localparam int unsigned REACH_W = OFF_IDX_W + 3;
+
+  function automatic logic [7:0] hdr_byte(input logic [8*HDR_BYTES-1:0] hdr,
+                                          input int unsigned index);
+    return hdr[8*(index-HDR_FIRST)+:8];
+  endfunction
+
+  function automatic logic is_tpid(input logic [15:0] value);
+    return (value == ETH_VLAN_C) || (value == ETH_VLAN_S);
+  endfunction
+
+  // Acceptance state
+  logic             sync_q;
+  logic             busy_q;
+  logic             cur_inj_q;
+  logic             cur_tmpl_q;
+  logic             last_inj_q;
+  logic [IDX_W-1:0] idx_q;
+  logic [IDX_W-1:0] parse_end_q;
+  logic             parse_done_q;
+
+  logic             tx_ready;
+  logic             inj_ready_c;
+  logic             tx_acc;
+  logic             inj_acc;
+  logic             first;
+
+  // Choose the source at frame boundaries
+  always_comb begin
+    if (!sync_q) begin
+      tx_ready    = 1'b1;
+      inj_ready_c = 1'b0;
+    end else if (busy_q) begin
+      tx_ready    = !cur_inj_q && (cur_tmpl_q || room);
+      inj_ready_c = cur_inj_q && room;
+    end else begin
+      tx_ready    = room && !(inj_valid && !last_inj_q);
+      inj_ready_c = room && !(tx_in_tvalid && last_inj_q);
+    end
+  end
+
+  assign tx_in_tready = rst_n && tx_ready;
+  assign inj_ready    = rst_n && inj_ready_c;
+  assign tx_acc       = sync_q && tx_in_tvalid && tx_in_tready;
+  assign inj_acc      = inj_valid && inj_ready;
+  assign first        = !busy_q;
+
+  // Accepted beat
+  assign acc_valid    = tx_acc || inj_acc;
+  assign acc_tmpl     = busy_q ? cur_tmpl_q : tx_acc && tx_in_tuser.tmpl;
+
+  always_comb begin
+    acc_beat.data = inj_acc ? inj_data : tx_in_tdata;
+    acc_beat.keep = inj_acc ? inj_keep : tx_in_tkeep;
+    acc_beat.last = inj_acc ? inj_last : tx_in_tlast;
+    acc_beat.err  = tx_acc && tx_in_tlast && tx_in_tuser.err;
+    acc_beat.idx  = first ? '0 : idx_q;
+  end
+
+  // Frame facts for the rewrite
+  assign frame_push = acc_valid && first;
+
+  always_comb begin
+    frame_info.tmpl   = acc_tmpl;
+    frame_info.inj    = inj_acc;
+    frame_info.ts_req = tx_acc && tx_in_tuser.ts_req;
+    frame_info.desc   = inj_acc ? inj_desc : '0;
+  end
+
+  // Track frames at the acceptance point
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_q     <= 1'b0;
+      busy_q     <= 1'b0;
+      cur_inj_q  <= 1'b0;
+      cur_tmpl_q <= 1'b0;
+      last_inj_q <= 1'b0;
+      idx_q      <= '0;
+    end else begin
+      if (!sync_q && tx_in_tvalid && tx_in_tlast) sync_q <= 1'b1;
+      if (acc_valid) begin
+        busy_q <= !acc_beat.last;
+        idx_q  <= acc_beat.last ? '0 : (acc_beat.idx == IDX_MAX ? IDX_MAX : acc_beat.idx + 1'b1);
+        if (first) begin
+          cur_inj_q  <= inj_acc;
+          cur_tmpl_q <= acc_tmpl;
+          last_inj_q <= inj_acc;
+        end
+      end
+    end
+  end
+
+  // Cut each frame for the parser after the beat that holds its last field.
+  // The parser result then arrives early enough for the rewrite of long frames.
+  assign parse_valid = acc_valid && !parse_done_q;
+  assign parse_last  = acc_beat.last || (acc_beat.idx == parse_end_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) parse_done_q <= 1'b0;
+    else if (acc_valid) parse_done_q <= !acc_beat.last && (parse_done_q || parse_last);
+  end
+
+  // Register the header bytes of each first beat
+  logic [8*HDR_BYTES-1:0] hdr_q;
+  logic                   hdr_fresh_q;
+  logic                   hdr_pipe_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_fresh_q <= 1'b0;
+      hdr_pipe_q  <= 1'b0;
+    end else begin
+      hdr_fresh_q <= frame_push;
+      hdr_pipe_q  <= !acc_tmpl;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_push) hdr_q <= acc_beat.data[8*HDR_FIRST+:8*HDR_BYTES];
+  end
+
+  // Decode the header stack as the parser does
+  logic                      tag_outer;
+  logic                      tag_inner;
+  logic [          1:0]      vlans;
+  logic [          2:0]      stack_l2;
+  logic [          2:0]      stack_ip4;
+  logic [          2:0]      stack_ip6;
+  logic [          2:0][3:0] stack_ihl;
+  logic                      dec_l2;
+  logic                      dec_ip4;
+  logic                      dec_ip6;
+  logic [          3:0]      dec_ihl;
+  logic [OFF_IDX_W-1:0]      off_idx;
+  logic [  REACH_W-1:0]      reach;
+  logic [  REACH_W-1:0]      first_byte;
+  logic [    IDX_W-1:0]      dec_end;
+
+  always_comb begin
+    for (int unsigned v = 0; v < 3; v++) begin
+      logic [15:0] ether_type;
+      ether_type = {hdr_byte(hdr_q, 12 + 4 * v), hdr_byte(hdr_q, 13 + 4 * v)};
+      stack_l2[v] = ether_type == ETH_PTP;
+      stack_ip4[v] = (ether_type == ETH_IPV4) && (hdr_byte(hdr_q, 23 + 4 * v) == IP_PROTO_UDP) && (
+          (hdr_byte(hdr_q, 20 + 4 * v) & 8'h3F) == 8'h00) && (hdr_byte(hdr_q, 21 + 4 * v) == 8'h00);
+      stack_ip6[v] = (ether_type == ETH_IPV6) && (hdr_byte(hdr_q, 20 + 4 * v) == IP_PROTO_UDP);
+      stack_ihl[v] = hdr_byte(hdr_q, 14 + 4 * v) [3:0];
+    end
+
+    tag_outer = is_tpid({hdr_byte(hdr_q, 12), hdr_byte(hdr_q, 13)});
+    tag_inner = tag_outer && is_tpid({hdr_byte(hdr_q, 16), hdr_byte(hdr_q, 17)});
+    vlans = tag_inner ? 2'd2 : (tag_outer ? 2'd1 : 2'd0);
+
+    dec_l2 = stack_l2[vlans];
+    dec_ip4 = stack_ip4[vlans];
+    dec_ip6 = stack_ip6[vlans];
+    dec_ihl = (stack_ihl[vlans] < IHL_MIN) ? IHL_MIN : stack_ihl[vlans];
+
+    off_idx = '0;
+    if (dec_l2) off_idx = OFF_IDX_W'(3) + OFF_IDX_W'(vlans);
+    else if (dec_ip4) off_idx = OFF_IDX_W'(5) + OFF_IDX_W'(vlans) + OFF_IDX_W'(dec_ihl);
+    else if (dec_ip6) off_idx = OFF_IDX_W'(15) + OFF_IDX_W'(vlans);
+
+    // First changed byte: the UDP checksum, or the correctionField on L2
+    reach = REACH_W'({off_idx, 2'b10}) + REACH_W'(PARSE_REACH);
+    first_byte = dec_l2 ? REACH_W'({off_idx, 2'b10}) + REACH_W'(PTP_OFF_CORR) : REACH_W'({off_idx, 2'b00});
+
+    span.may = dec_l2 || dec_ip4 || dec_ip6;
+    span.first = first_byte[REACH_W-1:5];
+    dec_end = span.may ? reach[REACH_W-1:5] : IDX_W'(2);
+  end
+
+  assign span_push = hdr_fresh_q && hdr_pipe_q;
+
+  logic unused_lanes;
+  assign unused_lanes = ^{reach[4:0], first_byte[4:0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) parse_end_q <= IDX_MAX;
+    else if (hdr_fresh_q) parse_end_q <= dec_end;
+  end
+
+endmodule
