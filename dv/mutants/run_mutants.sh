@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# Apply each planted test bug of the enabled units to a copy and run its test
+set -uo pipefail
+build=${1:-build}
+table=dv/mutants/mutants.tsv
+enabled=dv/mutants/enabled_units.txt
+waived=dv/mutants/waived.txt
+parallel=${GQ_MUTANT_JOBS:-4}
+root=$(pwd)
+work=$root/$build/mutants
+mkdir -p "$work"
+
+if [[ ! -s $table || ! -s $enabled ]]; then
+  echo "mutants: table or enabled unit list missing"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 kind=$5 old=$6 new=$7 test=$8
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/Makefile" "$copy/"
+  local current matches
+  current=$(sed -n "${line}p" "$copy/$file")
+  if [[ $current != "$old" ]]; then
+    # Follow a line that moved, as long as its text is still unique
+    matches=$(grep -nxF -- "$old" "$copy/$file" | cut -d: -f1)
+    if [[ $(printf '%s\n' "$matches" | grep -c .) != 1 ]]; then
+      echo "$id STALE $file:$line no longer holds its text"
+      return
+    fi
+    line=$matches
+  fi
+  local escaped
+  escaped=$(printf '%s' "$new" | sed 's/[&/\]/\\&/g')
+  sed -i "${line}s/.*/$escaped/" "$copy/$file"
+  local harness
+  harness=$(awk -v t="$test" '$2 == t {print $1; exit}' "$root"/dv/tests/*_tests.txt)
+  if [[ -z $harness ]]; then
+    echo "$id NOTEST $test is not listed"
+    return
+  fi
+  if ! make -C "$copy" -s BUILD=build JOBS=2 "build/sim/$harness.stamp" > "$copy/build.txt" 2>&1; then
+    echo "$id NOBUILD $file:$line"
+    return
+  fi
+  local args
+  args=$(awk -v t="$test" '$2 == t {for (i = 3; i <= NF; i++) printf "%s ", $i; exit}' "$root"/dv/tests/*_tests.txt)
+  # shellcheck disable=SC2086
+  timeout 600 "$copy/build/sim/$harness/V$harness" +TEST="$test" $args > "$copy/run.txt" 2>&1
+  local rc=$?
+  if [[ $rc == 124 ]]; then
+    echo "$id TIMEOUT $file:$line"
+  elif [[ $rc == 0 ]] && grep -qx "1 passed, 0 failed" "$copy/run.txt"; then
+    echo "$id SURVIVED $file:$line ($test)"
+  else
+    echo "$id KILLED $file:$line ($test)"
+  fi
+}
+export -f run_one
+export work root
+
+# Run the rows of enabled units
+grep '^M' "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
+  grep -qx "$unit" "$enabled" || continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test"
+done | xargs -0 -n 8 -P "$parallel" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
+
+killed=$(grep -c ' KILLED ' "$work/results.txt" || true)
+bad=0
+while read -r id verdict _; do
+  [[ $verdict == KILLED ]] && continue
+  if [[ -f $waived ]] && grep -qE "^$id " "$waived"; then
+    echo "$id $verdict is waived: $(grep -E "^$id " "$waived" | cut -d' ' -f2-)"
+    continue
+  fi
+  bad=$((bad + 1))
+done < "$work/results.txt"
+echo "$killed passed, $bad failed"
+[[ $bad == 0 && $killed -gt 0 ]]
