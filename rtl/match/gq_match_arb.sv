@@ -1,0 +1,182 @@
+// Match request FIFOs and arbiter
+
+module gq_match_arb
+  import gq_pkg::*;
+  import gq_match_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        rx_valid,
+    input  gq_mreq_t                    rx_req,
+    input  logic                        tx_valid,
+    input  gq_mreq_t                    tx_req,
+    input  logic                        fup_valid,
+    input  gq_key_t                     fup_key,
+    input  logic       [           3:0] fup_slot,
+    input  logic                        age_valid,
+    input  logic       [   ENTRY_W-1:0] age_index,
+    input  logic       [     GEN_W-1:0] age_gen,
+    output logic                        age_grant,
+    output gq_missue_t                  cmd_b,
+    output logic       [REQUESTERS-2:0] fifo_push,
+    output logic       [REQUESTERS-2:0] fifo_full,
+    output logic       [           4:0] fifo_count[REQUESTERS-1]
+);
+
+  localparam int unsigned SOURCES = REQUESTERS - 1;
+  localparam int unsigned PICK_W = $clog2(REQUESTERS);
+  localparam int unsigned LINK_CNT_W = $clog2(LINK_FIFO_DEPTH + 1);
+  localparam int unsigned FUP_CNT_W = $clog2(FUP_FIFO_DEPTH + 1);
+
+  gq_mlink_t                  rx_word;
+  gq_mlink_t                  tx_word;
+  gq_mtpl_t                   fup_word;
+  gq_mlink_t                  rx_head;
+  gq_mlink_t                  tx_head;
+  gq_mtpl_t                   fup_head;
+  gq_mlink_t                  head       [SOURCES];
+  logic      [   SOURCES-1:0] fifo_empty;
+  logic      [   SOURCES-1:0] fifo_pop;
+  logic      [REQUESTERS-1:0] request;
+  logic      [    PICK_W-1:0] priority_q;
+  logic      [    PICK_W-1:0] pick;
+  logic                       any;
+  logic      [LINK_CNT_W-1:0] rx_count;
+  logic      [LINK_CNT_W-1:0] tx_count;
+  logic      [ FUP_CNT_W-1:0] fup_count;
+
+  assign fifo_push[REQ_RX]  = rx_valid;
+  assign fifo_push[REQ_TX]  = tx_valid;
+  assign fifo_push[REQ_FUP] = fup_valid;
+
+  // Pack the FIFO words
+  function automatic gq_mlink_t pack_link(gq_mreq_t req);
+    gq_mlink_t word;
+    word.op         = req.op;
+    word.key        = req.key;
+    word.ts_valid   = req.ts_valid;
+    word.epoch      = req.epoch;
+    word.time_field = (req.op == OP_LOOKUP) ? TS_W'(req.body_ts) : req.ts;
+    word.corr       = req.corr;
+    word.slot       = req.slot;
+    return word;
+  endfunction
+
+
+  assign rx_word       = pack_link(rx_req);
+  assign tx_word       = pack_link(tx_req);
+  assign fup_word.key  = fup_key;
+  assign fup_word.slot = fup_slot;
+
+  // Source FIFOs
+  gq_fifo #(
+      .WIDTH($bits(gq_mlink_t)),
+      .DEPTH(LINK_FIFO_DEPTH)
+  ) u_rx_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (rx_valid),
+      .push_data(rx_word),
+      .pop      (fifo_pop[REQ_RX]),
+      .pop_data (rx_head),
+      .empty    (fifo_empty[REQ_RX]),
+      .full     (fifo_full[REQ_RX]),
+      .count    (rx_count)
+  );
+
+  gq_fifo #(
+      .WIDTH($bits(gq_mlink_t)),
+      .DEPTH(LINK_FIFO_DEPTH)
+  ) u_tx_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (tx_valid),
+      .push_data(tx_word),
+      .pop      (fifo_pop[REQ_TX]),
+      .pop_data (tx_head),
+      .empty    (fifo_empty[REQ_TX]),
+      .full     (fifo_full[REQ_TX]),
+      .count    (tx_count)
+  );
+
+  gq_fifo #(
+      .WIDTH($bits(gq_mtpl_t)),
+      .DEPTH(FUP_FIFO_DEPTH)
+  ) u_fup_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fup_valid),
+      .push_data(fup_word),
+      .pop      (fifo_pop[REQ_FUP]),
+      .pop_data (fup_head),
+      .empty    (fifo_empty[REQ_FUP]),
+      .full     (fifo_full[REQ_FUP]),
+      .count    (fup_count)
+  );
+
+  assign fifo_count[REQ_RX] = 5'(rx_count);
+  assign fifo_count[REQ_TX] = 5'(tx_count);
+  assign fifo_count[REQ_FUP] = 5'(fup_count);
+
+  // Widen the engine head to a link word
+  assign head[REQ_RX] = rx_head;
+  assign head[REQ_TX] = tx_head;
+
+  always_comb begin
+    head[REQ_FUP]      = '0;
+    head[REQ_FUP].op   = OP_TEMPLATE;
+    head[REQ_FUP].key  = fup_head.key;
+    head[REQ_FUP].slot = fup_head.slot;
+  end
+
+  assign request = {age_valid, ~fifo_empty};
+
+  // Pick the first requester at or after the priority pointer
+  always_comb begin
+    logic [PICK_W-1:0] candidate;
+    any  = 1'b0;
+    pick = priority_q;
+    for (int offset = REQUESTERS - 1; offset >= 0; offset--) begin
+      candidate = priority_q + PICK_W'(offset);
+      if (request[candidate]) begin
+        any  = 1'b1;
+        pick = candidate;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_pop
+    assign fifo_pop[s] = any && (pick == PICK_W'(s));
+  end
+
+  assign age_grant = any && (pick == PICK_W'(REQ_AGE));
+
+  // Rotate the pointer past the winner
+  always_ff @(posedge clk) begin
+    if (!rst_n) priority_q <= '0;
+    else if (any) priority_q <= pick + 1'b1;
+  end
+
+  // Issue register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_b.valid    <= 1'b0;
+      cmd_b.internal <= 1'b0;
+    end else begin
+      cmd_b.valid    <= any;
+      cmd_b.internal <= age_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmd_b.index <= age_index;
+    cmd_b.gen   <= age_gen;
+    case (pick)
+      PICK_W'(REQ_RX):  cmd_b.word <= head[REQ_RX];
+      PICK_W'(REQ_TX):  cmd_b.word <= head[REQ_TX];
+      PICK_W'(REQ_FUP): cmd_b.word <= head[REQ_FUP];
+      default:          cmd_b.word <= '0;
+    endcase
+  end
+
+endmodule

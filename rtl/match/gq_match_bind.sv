@@ -1,0 +1,3 @@
+// Match store checker binding
+
+bind gq_match gq_match_chk u_chk (.*);
