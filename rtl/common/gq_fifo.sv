@@ -1,8 +1,8 @@
 // Small flop FIFO
 
 module gq_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4,
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 4,
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -17,7 +17,7 @@ module gq_fifo #(
     output logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem     [DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic             do_push;

@@ -2,9 +2,9 @@
 interface gq_evt_if;
   import gq_pkg::*;
 
-  logic            valid;
-  gq_event_t       event_rec;
-  logic [CNT_N-1:0] count;
+  logic                  valid;
+  gq_event_t             event_rec;
+  logic      [CNT_N-1:0] count;
 
   modport src(output valid, output event_rec, output count);
   modport regs(input valid, input event_rec, input count);

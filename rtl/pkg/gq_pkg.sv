@@ -52,12 +52,12 @@ package gq_pkg;
 
   // Time bus word
   typedef struct packed {
-    logic                 valid;
-    logic [INCR_W-1:0]    incr;
-    logic [INCR_W-1:0]    freq;
-    logic                 load;
-    logic [EPOCH_W-1:0]   epoch;
-    gq_tod_t              tod;
+    logic               valid;
+    logic [INCR_W-1:0]  incr;
+    logic [INCR_W-1:0]  freq;
+    logic               load;
+    logic [EPOCH_W-1:0] epoch;
+    gq_tod_t            tod;
   } gq_tbus_t;
 
   localparam int unsigned TBUS_W = $bits(gq_tbus_t);
@@ -94,11 +94,11 @@ package gq_pkg;
   localparam int unsigned CLASS_W = $bits(gq_class_t);
 
   typedef struct packed {
-    logic                err;
-    logic                ts_valid;
-    logic [EPOCH_W-1:0]  epoch;
-    gq_ts_t              ts;
-    gq_class_t           cls;
+    logic               err;
+    logic               ts_valid;
+    logic [EPOCH_W-1:0] epoch;
+    gq_ts_t             ts;
+    gq_class_t          cls;
   } gq_rx_out_user_t;
 
   localparam int unsigned RX_OUT_USER_W = $bits(gq_rx_out_user_t);
@@ -174,23 +174,23 @@ package gq_pkg;
   localparam int unsigned SERVO_PARAMS = 8;
 
   typedef struct packed {
-    gq_role_e                  role;
-    logic                      drive_en;
-    logic                      servo_en;
-    logic                      hw_fup_en;
-    logic [79:0]               port_id;
-    logic [79:0]               parent_id;
-    logic [7:0]                domain;
-    logic [31:0]               rx_latency;
-    logic [31:0]               tx_latency;
-    logic [63:0]               delay_asym;
-    logic [LANE_TIME_W-1:0]    lane_time;
-    logic [7:0]                age_limit;
-    logic [31:0]               age_tick;
-    logic [31:0]               load_period;
-    logic [31:0]               pps_width;
-    logic [31:0]               pps_offset;
-    logic [4:0]                slew_shift;
+    gq_role_e                   role;
+    logic                       drive_en;
+    logic                       servo_en;
+    logic                       hw_fup_en;
+    logic [79:0]                port_id;
+    logic [79:0]                parent_id;
+    logic [7:0]                 domain;
+    logic [31:0]                rx_latency;
+    logic [31:0]                tx_latency;
+    logic [63:0]                delay_asym;
+    logic [LANE_TIME_W-1:0]     lane_time;
+    logic [7:0]                 age_limit;
+    logic [31:0]                age_tick;
+    logic [31:0]                load_period;
+    logic [31:0]                pps_width;
+    logic [31:0]                pps_offset;
+    logic [4:0]                 slew_shift;
     logic [SERVO_PARAMS*32-1:0] servo_param;
   } gq_cfg_t;
 
@@ -424,14 +424,7 @@ package gq_pkg;
   localparam int unsigned SERVO_STATES = 16;
   // Servo parameter resets, SERVO_PARAM7 down to SERVO_PARAM0
   localparam logic [SERVO_PARAMS*32-1:0] SERVO_PARAM_RESET = {
-    32'h4000_0000,
-    32'd256,
-    32'h0000_0804,
-    32'd1000,
-    32'd256,
-    32'h0100_0000,
-    32'h0000_4000,
-    32'd256
+    32'h4000_0000, 32'd256, 32'h0000_0804, 32'd1000, 32'd256, 32'h0100_0000, 32'h0000_4000, 32'd256
   };
   localparam int unsigned SERVO_QUEUE_DEPTH = 4;
   localparam int unsigned SERVO_UPDATE_MAX = 2048;

@@ -167,8 +167,9 @@ module gq_tx_pipe
   assign tx_out_tvalid = rst_n && valid_q[STAGES-1];
   assign tx_out_tdata  = beat_q[STAGES-1].data;
   assign tx_out_tkeep  = beat_q[STAGES-1].keep;
-  assign tx_out_tlast  = beat_q[STAGES-1].last;
-  assign tx_out_tuser  = TX_OUT_USER_W'(beat_q[STAGES-1].err);
+  // Gate the flags with valid, because the output stage data flops have no reset
+  assign tx_out_tlast  = tx_out_tvalid && beat_q[STAGES-1].last;
+  assign tx_out_tuser  = TX_OUT_USER_W'(tx_out_tvalid && beat_q[STAGES-1].err);
 
   assign start         = tx_out_tvalid && tx_out_tready && beat_q[STAGES-1].idx == '0;
   assign done          = tx_out_tvalid && tx_out_tready && tx_out_tlast;
