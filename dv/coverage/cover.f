@@ -1,0 +1,1 @@
+dv/tb/gq_cover.sv

@@ -1,0 +1,742 @@
+// Frame builders, parser model and stream agents
+
+package gq_frame_pkg;
+  import gq_pkg::*;
+  import gq_tb_pkg::*;
+
+  typedef logic [7:0] gq_bytes_t[$];
+
+  localparam int unsigned PTP_BODY_TS_LEN = 10;
+  localparam int unsigned PORT_ID_LEN = 10;
+  localparam longint unsigned NS_PER_SEC_L = 64'd1_000_000_000;
+
+  // Reference parse result, written from the parser section of the specification
+  typedef struct {
+    bit          ptp;
+    bit          malformed;
+    gq_encap_e   encap;
+    int unsigned vlans;
+    logic [3:0]  msg_type;
+    logic [3:0]  version;
+    logic [7:0]  domain;
+    logic [15:0] flags;
+    logic [63:0] corr;
+    logic [79:0] src_port;
+    logic [15:0] seq;
+    logic [79:0] body_ts;
+    logic [79:0] req_port;
+    int          ptp_off;
+    bit          csum_en;
+    int          csum_off;
+    logic [15:0] csum;
+    int unsigned ihl;
+  } gq_pm_t;
+
+  // Helpers on byte queues
+  function automatic logic [7:0] byte_at(const ref gq_bytes_t b, input int idx);
+    if (idx >= 0 && idx < b.size()) return b[idx];
+    return 8'h00;
+  endfunction
+
+  function automatic logic [79:0] get_field(const ref gq_bytes_t b, input int off, input int len);
+    logic [79:0] value = '0;
+    for (int i = 0; i < len; i++) value = {value[71:0], byte_at(b, off + i)};
+    return value;
+  endfunction
+
+  function automatic void put_field(ref gq_bytes_t b, input int off, input int len,
+                                    input logic [79:0] value);
+    for (int i = 0; i < len; i++) begin
+      if (off + i < b.size()) b[off+i] = value[8*(len-1-i)+:8];
+    end
+  endfunction
+
+  function automatic void push_field(ref gq_bytes_t b, input int len, input logic [79:0] value);
+    for (int i = 0; i < len; i++) b.push_back(value[8*(len-1-i)+:8]);
+  endfunction
+
+  function automatic bit bytes_equal(const ref gq_bytes_t a, const ref gq_bytes_t b);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] !== b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string bytes_hex(const ref gq_bytes_t b, input int max_len = 160);
+    string s = "";
+    foreach (b[i]) begin
+      if (i >= max_len) begin
+        s = {s, "..."};
+        break;
+      end
+      s = {s, $sformatf("%02x", b[i])};
+    end
+    return s;
+  endfunction
+
+  // One's complement arithmetic
+  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
+    logic [16:0] sum = {1'b0, a} + {1'b0, b};
+    return sum[15:0] + {15'd0, sum[16]};
+  endfunction
+
+  function automatic logic [15:0] ones_sum(const ref gq_bytes_t b, input int off, input int len,
+                                           input logic [15:0] start);
+    logic [15:0] s = start;
+    for (int i = 0; i < len; i += 2)
+    s = ones_add(s, {byte_at(b, off + i), (i + 1 < len) ? byte_at(b, off + i + 1) : 8'h00});
+    return s;
+  endfunction
+
+  // Saturating signed add of two 64-bit values given as 66-bit signed sums
+  function automatic logic [63:0] sat64(input logic signed [65:0] exact);
+    if (exact > 66'sh0_7FFF_FFFF_FFFF_FFFF) return 64'h7FFF_FFFF_FFFF_FFFF;
+    if (exact < -66'sh0_8000_0000_0000_0000) return 64'h8000_0000_0000_0000;
+    return exact[63:0];
+  endfunction
+
+  // Timestamp plus a signed adjustment in 2^-16 ns, normalized, seconds modulo 2^48
+  function automatic gq_ts_t ts_adjust(input logic [47:0] sec, input logic [29:0] ns,
+                                       input logic [31:0] frac, input longint adjust);
+    logic signed [95:0] sub_ns;
+    logic signed [95:0] second = 96'(NS_PER_SEC_L) <<< 32;
+    logic [47:0] s = sec;
+    gq_ts_t result;
+    sub_ns = (96'(ns) <<< 32) + 96'(frac) + (96'(signed'(adjust)) <<< 16);
+    while (sub_ns < 0) begin
+      sub_ns += second;
+      s -= 48'd1;
+    end
+    while (sub_ns >= second) begin
+      sub_ns -= second;
+      s += 48'd1;
+    end
+    result.sec  = s;
+    result.ns   = 30'(sub_ns >>> 32);
+    result.frac = sub_ns[31:0];
+    return result;
+  endfunction
+
+  function automatic string ts_str(input gq_ts_t t);
+    return $sformatf("%0d.%09d+%08x", t.sec, t.ns, t.frac);
+  endfunction
+
+  // Parser model
+  function automatic gq_pm_t parse_frame(const ref gq_bytes_t b);
+    gq_pm_t p;
+    int n = b.size();
+    int off = 12;
+    logic [15:0] etype;
+    int udp = -1;
+    int msg_len;
+    p = '{
+        ptp: 0,
+        malformed: 0,
+        encap: ENCAP_NONE,
+        vlans: 0,
+        msg_type: 0,
+        version: 0,
+        domain: 0,
+        flags: 0,
+        corr: 0,
+        src_port: 0,
+        seq: 0,
+        body_ts: 0,
+        req_port: 0,
+        ptp_off: -1,
+        csum_en: 0,
+        csum_off: -1,
+        csum: 0,
+        ihl: 0
+    };
+    if (n < 14) return p;
+    etype = get_field(b, off, 2);
+    while (p.vlans < 2 && (etype == ETH_VLAN_C || etype == ETH_VLAN_S)) begin
+      if (n < off + 6) return p;
+      off += 4;
+      p.vlans++;
+      etype = get_field(b, off, 2);
+    end
+    off += 2;
+    if (etype == ETH_PTP) begin
+      p.ptp = 1;
+      p.encap = ENCAP_L2;
+      p.ptp_off = off;
+    end else if (etype == ETH_IPV4) begin
+      logic [ 7:0] proto;
+      logic [15:0] frag;
+      if (n < off + 20) return p;
+      p.ihl = b[off] & 8'h0F;
+      proto = b[off+9];
+      frag  = get_field(b, off + 6, 2);
+      if (proto != 8'd17 || frag[13] || frag[12:0] != 0) return p;
+      udp = off + 4 * p.ihl;
+      if (n < udp + 4) return p;
+      if (!(get_field(b, udp + 2, 2) inside {UDP_PTP_EVENT, UDP_PTP_GENERAL})) return p;
+      p.ptp = 1;
+      p.encap = ENCAP_UDP4;
+      p.malformed = (p.ihl < 5);
+    end else if (etype == ETH_IPV6) begin
+      if (n < off + 40) return p;
+      if (b[off+6] != 8'd17) return p;
+      udp = off + 40;
+      if (n < udp + 4) return p;
+      if (!(get_field(b, udp + 2, 2) inside {UDP_PTP_EVENT, UDP_PTP_GENERAL})) return p;
+      p.ptp   = 1;
+      p.encap = ENCAP_UDP6;
+    end else begin
+      return p;
+    end
+    if (udp >= 0) begin
+      p.ptp_off = udp + 8;
+      p.csum_en = 1;
+      p.csum_off = udp + 6;
+      p.csum = get_field(b, udp + 6, 2);
+    end
+    off = p.ptp_off;
+    p.msg_type = byte_at(b, off) & 8'h0F;
+    p.version = byte_at(b, off + 1) & 8'h0F;
+    p.domain = byte_at(b, off + 4);
+    p.flags = get_field(b, off + PTP_OFF_FLAGS, 2);
+    p.corr = get_field(b, off + PTP_OFF_CORR, 8);
+    p.src_port = get_field(b, off + PTP_OFF_SRC_PORT, 10);
+    p.seq = get_field(b, off + PTP_OFF_SEQ, 2);
+    p.body_ts = get_field(b, off + PTP_OFF_BODY_TS, 10);
+    p.req_port = get_field(b, off + PTP_OFF_REQ_PORT, 10);
+    msg_len = PTP_HDR_LEN;
+    if (p.msg_type inside {MSG_SYNC, MSG_DELAY_REQ, MSG_FOLLOW_UP}) msg_len = 44;
+    if (p.msg_type == MSG_DELAY_RESP) msg_len = 54;
+    if (n < off + PTP_HDR_LEN) p.msg_type = byte_at(b, off) & 8'h0F;
+    if (n < off + msg_len) p.malformed = 1;
+    if (p.version != 4'd2) p.malformed = 1;
+    return p;
+  endfunction
+
+  // Only these header stacks may be held in the rewrite pipe; a frame too short to tell counts
+  // as one that may be held
+  function automatic bit may_hold(const ref gq_bytes_t b);
+    int n = b.size();
+    int off = 12;
+    int tags = 0;
+    logic [15:0] etype;
+    logic [15:0] frag;
+    if (n < off + 2) return 1;
+    etype = get_field(b, off, 2);
+    while (tags < 2 && (etype == ETH_VLAN_C || etype == ETH_VLAN_S)) begin
+      if (n < off + 6) return 1;
+      off += 4;
+      tags++;
+      etype = get_field(b, off, 2);
+    end
+    off += 2;
+    if (etype == ETH_PTP) return 1;
+    if (etype == ETH_IPV4) begin
+      if (n < off + 10) return 1;
+      frag = get_field(b, off + 6, 2);
+      return b[off+9] == 8'd17 && !frag[13] && frag[12:0] == 0;
+    end
+    if (etype == ETH_IPV6) begin
+      if (n < off + 7) return 1;
+      return b[off+6] == 8'd17;
+    end
+    return 0;
+  endfunction
+
+  function automatic gq_class_t class_of(input gq_pm_t p);
+    gq_class_t c;
+    c.ptp = p.ptp;
+    c.malformed = p.malformed;
+    c.encap = p.ptp ? p.encap : ENCAP_NONE;
+    c.vlans = 2'(p.vlans);
+    c.msg_type = p.ptp ? p.msg_type : 4'd0;
+    return c;
+  endfunction
+
+  function automatic bit is_two_step_sync(input gq_pm_t p);
+    return p.ptp && !p.malformed && p.msg_type == MSG_SYNC && p.flags[FLAG_TWO_STEP];
+  endfunction
+
+  // Incremental UDP checksum over the changed words of one PTP region
+  function automatic logic [15:0] csum_words(input logic [15:0] csum, const ref gq_bytes_t old_b,
+                                             const ref gq_bytes_t new_b, input int off,
+                                             input int len);
+    logic [15:0] s = ~csum;
+    for (int i = 0; i < len; i += 2) begin
+      logic [15:0] m = {byte_at(old_b, off + i), byte_at(old_b, off + i + 1)};
+      logic [15:0] m_new = {byte_at(new_b, off + i), byte_at(new_b, off + i + 1)};
+      if (m !== m_new) begin
+        s = ones_add(s, ~m);
+        s = ones_add(s, m_new);
+      end
+    end
+    return ~s;
+  endfunction
+
+  // Write correctionField and optionally the body timestamp, then fix the checksum
+  function automatic gq_bytes_t rewrite_ptp(const ref gq_bytes_t b, input gq_pm_t p,
+                                            input logic [63:0] new_corr, input bit write_ts,
+                                            input logic [79:0] new_ts);
+    gq_bytes_t nb = b;
+    logic [15:0] c;
+    put_field(nb, p.ptp_off + PTP_OFF_CORR, 8, 80'(new_corr));
+    if (write_ts) put_field(nb, p.ptp_off + PTP_OFF_BODY_TS, 10, new_ts);
+    if (p.csum_en && !(p.encap == ENCAP_UDP4 && p.csum == 16'h0000)) begin
+      c = csum_words(p.csum, b, nb, p.ptp_off + PTP_OFF_CORR, 8);
+      c = csum_words(c, b, nb, p.ptp_off + PTP_OFF_BODY_TS, PTP_BODY_TS_LEN);
+      if (c == 16'h0000) c = 16'hFFFF;
+      put_field(nb, p.csum_off, 2, 80'(c));
+    end
+    return nb;
+  endfunction
+
+  // Header stack and PTP fields of a generated frame
+  class gq_frame_spec;
+    gq_encap_e           encap            = ENCAP_L2;
+    bit                  non_ptp          = 0;
+    int unsigned         vlans            = 0;
+    logic        [ 15:0] tpid         [2] = '{ETH_VLAN_S, ETH_VLAN_C};
+    logic        [ 15:0] tci          [2] = '{16'h0064, 16'h00C8};
+    int unsigned         ihl              = 5;
+    int unsigned         ihl_field        = 5;
+    bit                  ipv4_frag        = 0;
+    logic        [  7:0] ip_proto         = 8'd17;
+    logic        [ 15:0] udp_dport        = UDP_PTP_EVENT;
+    bit                  udp_zero_csum    = 0;
+    logic        [ 15:0] ethertype        = 16'h0800;
+    logic        [ 47:0] dst_mac          = 48'h011B_1900_0000;
+    logic        [ 47:0] src_mac          = 48'h0200_0000_0001;
+    logic        [ 31:0] ip4_src          = 32'hC0A8_0001;
+    logic        [ 31:0] ip4_dst          = 32'hE000_0181;
+    logic        [127:0] ip6_src          = 128'hFE80_0000_0000_0000_0000_00FF_FE00_0001;
+    logic        [127:0] ip6_dst          = 128'hFF0E_0000_0000_0000_0000_0000_0000_0181;
+    logic        [  3:0] msg_type         = MSG_SYNC;
+    logic        [  3:0] version          = 4'd2;
+    logic        [  7:0] domain           = 8'd0;
+    logic        [ 15:0] flags            = 16'h0200;
+    logic        [ 63:0] corr             = 64'd0;
+    logic        [ 31:0] type_specific    = 32'd0;
+    logic        [ 79:0] src_port         = 80'h0;
+    logic        [ 15:0] seq              = 16'd0;
+    logic        [ 79:0] body_ts          = 80'h0;
+    logic        [ 79:0] req_port         = 80'h0;
+    int unsigned         payload_extra    = 0;
+    int unsigned         pad_to           = 60;
+    int                  truncate_to      = -1;
+
+    function int unsigned msg_len();
+      case (msg_type)
+        MSG_SYNC, MSG_DELAY_REQ, MSG_FOLLOW_UP: return 44;
+        MSG_DELAY_RESP, MSG_PDELAY_REQ, MSG_PDELAY_RESP, MSG_PDELAY_RESP_FUP: return 54;
+        MSG_ANNOUNCE: return 64;
+        MSG_MANAGEMENT: return 48;
+        default: return 44;
+      endcase
+    endfunction
+
+    function logic [7:0] control_field();
+      case (msg_type)
+        MSG_SYNC: return 8'd0;
+        MSG_DELAY_REQ: return 8'd1;
+        MSG_FOLLOW_UP: return 8'd2;
+        MSG_DELAY_RESP: return 8'd3;
+        MSG_MANAGEMENT: return 8'd4;
+        default: return 8'd5;
+      endcase
+    endfunction
+
+    function gq_bytes_t ptp_message();
+      gq_bytes_t   m;
+      int unsigned len = msg_len() + payload_extra;
+      m.push_back({4'h0, msg_type});
+      m.push_back({4'h0, version});
+      push_field(m, 2, 80'(len));
+      m.push_back(domain);
+      m.push_back(8'h00);
+      push_field(m, 2, 80'(flags));
+      push_field(m, 8, 80'(corr));
+      push_field(m, 4, 80'(type_specific));
+      push_field(m, 10, src_port);
+      push_field(m, 2, 80'(seq));
+      m.push_back(control_field());
+      m.push_back(8'h7F);
+      push_field(m, 10, body_ts);
+      if (len >= 54) push_field(m, 10, req_port);
+      while (m.size() < len) m.push_back(8'(m.size()));
+      return m;
+    endfunction
+
+    function gq_bytes_t build();
+      gq_bytes_t b;
+      gq_bytes_t m;
+      int ip_off;
+      int udp_off;
+      push_field(b, 6, 80'(dst_mac));
+      push_field(b, 6, 80'(src_mac));
+      for (int i = 0; i < vlans; i++) begin
+        push_field(b, 2, 80'(tpid[i]));
+        push_field(b, 2, 80'(tci[i]));
+      end
+      m = ptp_message();
+      if (non_ptp && encap == ENCAP_NONE) begin
+        push_field(b, 2, 80'(ethertype));
+        foreach (m[i]) b.push_back(m[i]);
+      end else if (encap == ENCAP_L2) begin
+        push_field(b, 2, 80'(ETH_PTP));
+        foreach (m[i]) b.push_back(m[i]);
+      end else if (encap == ENCAP_UDP4) begin
+        int unsigned hdr_len = 4 * ((ihl < 5) ? 5 : ihl);
+        logic [15:0] ip_csum;
+        push_field(b, 2, 80'(ETH_IPV4));
+        ip_off = b.size();
+        b.push_back({4'h4, 4'(ihl_field)});
+        b.push_back(8'h00);
+        push_field(b, 2, 80'(hdr_len + 8 + m.size()));
+        push_field(b, 2, 80'(16'h1234 + seq));
+        push_field(b, 2, 80'(ipv4_frag ? 16'h2000 : 16'h0000));
+        b.push_back(8'd1);
+        b.push_back(ip_proto);
+        push_field(b, 2, 80'h0);
+        push_field(b, 4, 80'(ip4_src));
+        if (ihl_field == 4) push_field(b, 4, 80'({ip4_dst[31:16], udp_dport}));
+        else push_field(b, 4, 80'(ip4_dst));
+        for (int i = 20; i < hdr_len; i++) b.push_back((i == hdr_len - 1) ? 8'h00 : 8'h01);
+        ip_csum = ~ones_sum(b, ip_off, hdr_len, 16'h0);
+        put_field(b, ip_off + 10, 2, 80'(ip_csum));
+        udp_off = b.size();
+        push_field(b, 2, 80'(UDP_PTP_EVENT));
+        push_field(b, 2, 80'(udp_dport));
+        push_field(b, 2, 80'(8 + m.size()));
+        push_field(b, 2, 80'h0);
+        foreach (m[i]) b.push_back(m[i]);
+        if (!udp_zero_csum) begin
+          logic [15:0] s = 16'h0;
+          s = ones_sum(b, ip_off + 12, 8, s);
+          s = ones_add(s, 16'(ip_proto));
+          s = ones_add(s, 16'(8 + m.size()));
+          s = ones_sum(b, udp_off, 8 + m.size(), s);
+          s = ~s;
+          if (s == 16'h0) s = 16'hFFFF;
+          put_field(b, udp_off + 6, 2, 80'(s));
+        end
+      end else begin
+        push_field(b, 2, 80'(ETH_IPV6));
+        ip_off = b.size();
+        push_field(b, 4, 80'h6000_0000);
+        push_field(b, 2, 80'(8 + m.size()));
+        b.push_back(ip_proto);
+        b.push_back(8'd1);
+        push_field(b, 8, 80'(ip6_src[127:64]));
+        push_field(b, 8, 80'(ip6_src[63:0]));
+        push_field(b, 8, 80'(ip6_dst[127:64]));
+        push_field(b, 8, 80'(ip6_dst[63:0]));
+        udp_off = b.size();
+        push_field(b, 2, 80'(UDP_PTP_EVENT));
+        push_field(b, 2, 80'(udp_dport));
+        push_field(b, 2, 80'(8 + m.size()));
+        push_field(b, 2, 80'h0);
+        foreach (m[i]) b.push_back(m[i]);
+        if (!udp_zero_csum) begin
+          logic [15:0] s = 16'h0;
+          s = ones_sum(b, ip_off + 8, 32, s);
+          s = ones_add(s, 16'(8 + m.size()));
+          s = ones_add(s, 16'(ip_proto));
+          s = ones_sum(b, udp_off, 8 + m.size(), s);
+          s = ~s;
+          if (s == 16'h0) s = 16'hFFFF;
+          put_field(b, udp_off + 6, 2, 80'(s));
+        end
+      end
+      while (b.size() < pad_to) b.push_back(8'h00);
+      if (truncate_to >= 0) while (b.size() > truncate_to) void'(b.pop_back());
+      return b;
+    endfunction
+  endclass
+
+  // One frame on a stream, with its driver controls and what was seen of it
+  class gq_frame;
+    static int unsigned        next_id        = 0;
+    int unsigned               id;
+    string                     name;
+    gq_bytes_t                 data;
+    // ingress sideband
+    logic               [ 1:0] lane;
+    logic               [15:0] pcs;
+    bit                        err;
+    // egress sideband
+    bit                        tmpl;
+    bit                        ts_req;
+    // idle cycles before each beat
+    int unsigned               gap       [$];
+    // observation
+    longint                    beat_cycle[$];
+    bit                        gap_free;
+
+    function new(string name = "");
+      id = next_id++;
+      this.name = name;
+      lane = 0;
+      pcs = 0;
+      err = 0;
+      tmpl = 0;
+      ts_req = 0;
+      gap_free = 1;
+    endfunction
+
+    function int unsigned beats();
+      return (data.size() + KEEP_W - 1) / KEEP_W;
+    endfunction
+
+    function void beat(int unsigned index, output logic [DATA_W-1:0] tdata,
+                       output logic [KEEP_W-1:0] tkeep, output bit last);
+      tdata = '0;
+      tkeep = '0;
+      for (int i = 0; i < KEEP_W; i++) begin
+        int o = index * KEEP_W + i;
+        if (o < data.size()) begin
+          tdata[8*i+:8] = data[o];
+          tkeep[i] = 1'b1;
+        end
+      end
+      last = (index + 1 == beats());
+    endfunction
+
+    function string describe();
+      return $sformatf("frame %0d %s (%0d bytes)", id, name, data.size());
+    endfunction
+  endclass
+
+  // Append one received beat to a byte queue
+  function automatic void append_beat(ref gq_bytes_t b, input logic [DATA_W-1:0] tdata,
+                                      input logic [KEEP_W-1:0] tkeep);
+    for (int i = 0; i < KEEP_W; i++) if (tkeep[i]) b.push_back(tdata[8*i+:8]);
+  endfunction
+
+  function automatic bit keep_ok(input logic [KEEP_W-1:0] tkeep, input bit last);
+    if (!last) return tkeep == '1;
+    if (tkeep == '0) return 1'b0;
+    return (tkeep & (tkeep + 1'b1)) == '0;
+  endfunction
+
+  // Random helpers on $urandom
+  function automatic int unsigned urange(int unsigned lo, int unsigned hi);
+    if (hi <= lo) return lo;
+    return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic logic [63:0] urand64();
+    return {$urandom, $urandom};
+  endfunction
+
+  // PHY model: one start phase inside the cycle, as lane and PCS correction
+  class gq_phy_model;
+    int unsigned lane_time = 20'hA3D7;
+    // clock period in 2^-16 ns, 1.6667 ns
+    int unsigned period = 109227;
+
+    function void place(input int unsigned phase, output logic [1:0] lane, output logic [15:0] pcs);
+      int unsigned l = (lane_time == 0) ? 0 : phase / lane_time;
+      if (l > 3) l = 3;
+      lane = 2'(l);
+      if (phase - l * lane_time > 16'hFFFF) pcs = 16'hFFFF;
+      else pcs = 16'(phase - l * lane_time);
+    endfunction
+
+    virtual function void random_start(output logic [1:0] lane, output logic [15:0] pcs);
+      place($urandom % period, lane, pcs);
+    endfunction
+  endclass
+
+  // Ingress MAC: drives rx_in, never waits for a stall except in reset
+  class gq_rx_driver;
+    virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) vif;
+    gq_frame queue[$];
+    gq_phy_model phy;
+    int unsigned gap_percent = 0;
+    int unsigned gap_max = 3;
+    int unsigned ifg_min = 0;
+    int unsigned ifg_max = 0;
+    bit busy = 0;
+    bit abandon = 0;
+
+    function new(virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) vif, gq_phy_model phy);
+      this.vif = vif;
+      this.phy = phy;
+    endfunction
+
+    function void idle();
+      vif.cb.tvalid <= 1'b0;
+      vif.cb.tdata  <= '0;
+      vif.cb.tkeep  <= '0;
+      vif.cb.tlast  <= 1'b0;
+      vif.cb.tuser  <= '0;
+    endfunction
+
+    function void send(gq_frame f);
+      queue.push_back(f);
+    endfunction
+
+    task automatic run();
+      idle();
+      forever begin
+        gq_frame f;
+        while (queue.size() == 0) begin
+          busy = 0;
+          @(vif.cb);
+        end
+        busy = 1;
+        f = queue.pop_front();
+        for (int unsigned k = 0; k < f.beats(); k++) begin
+          logic [DATA_W-1:0] d;
+          logic [KEEP_W-1:0] keep;
+          bit last;
+          int unsigned gap = (k < f.gap.size()) ? f.gap[k] : (k == 0 ? urange(
+              ifg_min, ifg_max
+          ) : (chance(
+              gap_percent
+          ) ? urange(
+              1, gap_max
+          ) : 0));
+          gq_rx_in_user_t user;
+          if (gap > 0) begin
+            idle();
+            repeat (gap) @(vif.cb);
+          end
+          f.beat(k, d, keep, last);
+          if (k == 0) phy.random_start(f.lane, f.pcs);
+          user.start = (k == 0);
+          user.lane  = (k == 0) ? f.lane : 2'd0;
+          user.pcs   = (k == 0) ? f.pcs : 16'd0;
+          user.err   = last ? f.err : 1'b0;
+          vif.cb.tvalid <= 1'b1;
+          vif.cb.tdata  <= d;
+          vif.cb.tkeep  <= keep;
+          vif.cb.tlast  <= last;
+          vif.cb.tuser  <= user;
+          do @(vif.cb); while (vif.cb.tready !== 1'b1 && !abandon);
+          if (abandon) break;
+        end
+        idle();
+        abandon = 0;
+      end
+    endtask
+  endclass
+
+  // Egress switch port: drives tx_in with gaps and honours tready
+  class gq_tx_driver;
+    virtual gq_axis_vif #(.USER_W(TX_IN_USER_W)) vif;
+    gq_frame queue[$];
+    int unsigned gap_percent = 0;
+    int unsigned gap_max = 3;
+    int unsigned ifg_min = 0;
+    int unsigned ifg_max = 0;
+    bit busy = 0;
+    bit abandon = 0;
+
+    function new(virtual gq_axis_vif #(.USER_W(TX_IN_USER_W)) vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle();
+      vif.cb.tvalid <= 1'b0;
+      vif.cb.tdata  <= '0;
+      vif.cb.tkeep  <= '0;
+      vif.cb.tlast  <= 1'b0;
+      vif.cb.tuser  <= '0;
+    endfunction
+
+    function void send(gq_frame f);
+      queue.push_back(f);
+    endfunction
+
+    task automatic run();
+      idle();
+      forever begin
+        gq_frame f;
+        while (queue.size() == 0) begin
+          busy = 0;
+          @(vif.cb);
+        end
+        busy = 1;
+        f = queue.pop_front();
+        for (int unsigned k = 0; k < f.beats(); k++) begin
+          logic [DATA_W-1:0] d;
+          logic [KEEP_W-1:0] keep;
+          bit last;
+          int unsigned gap = (k < f.gap.size()) ? f.gap[k] : (k == 0 ? urange(
+              ifg_min, ifg_max
+          ) : (chance(
+              gap_percent
+          ) ? urange(
+              1, gap_max
+          ) : 0));
+          gq_tx_in_user_t user;
+          if (gap > 0) begin
+            idle();
+            repeat (gap) @(vif.cb);
+          end
+          f.beat(k, d, keep, last);
+          user.tmpl = (k == 0) ? f.tmpl : 1'b0;
+          user.ts_req = (k == 0) ? f.ts_req : 1'b0;
+          user.err = last ? f.err : 1'b0;
+          vif.cb.tvalid <= 1'b1;
+          vif.cb.tdata  <= d;
+          vif.cb.tkeep  <= keep;
+          vif.cb.tlast  <= last;
+          vif.cb.tuser  <= user;
+          do @(vif.cb); while (vif.cb.tready !== 1'b1 && !abandon);
+          if (abandon) break;
+        end
+        idle();
+        abandon = 0;
+      end
+    endtask
+  endclass
+
+  // pcap writer for the rewritten frames
+  class gq_pcap_writer;
+    int fd = 0;
+    int unsigned frames = 0;
+
+    function void put32(int unsigned v);
+      for (int i = 0; i < 4; i++) $fwrite(fd, "%c", v[8*i+:8]);
+    endfunction
+
+    function void put16(int unsigned v);
+      for (int i = 0; i < 2; i++) $fwrite(fd, "%c", v[8*i+:8]);
+    endfunction
+
+    function void open(string path);
+      fd = $fopen(path, "wb");
+      if (fd == 0) begin
+        gq_report::error({"cannot open pcap ", path});
+        return;
+      end
+      put32(32'hA1B2_C3D4);
+      put16(2);
+      put16(4);
+      put32(0);
+      put32(0);
+      put32(65535);
+      put32(1);
+    endfunction
+
+    function void write(const ref gq_bytes_t b, input longint cycle);
+      if (fd == 0) return;
+      put32(int'(cycle / 1000000));
+      put32(int'(cycle % 1000000));
+      put32(b.size());
+      put32(b.size());
+      foreach (b[i]) $fwrite(fd, "%c", b[i]);
+      frames++;
+    endfunction
+
+    function void close();
+      if (fd != 0) $fclose(fd);
+      fd = 0;
+    endfunction
+  endclass
+
+endpackage

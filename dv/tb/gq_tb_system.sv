@@ -1,0 +1,128 @@
+// Eight-port system harness
+
+`timescale 1ns / 1ps
+
+module gq_tb_system;
+  import gq_pkg::*;
+
+  localparam int unsigned PORTS = 8;
+
+  logic clk = 1'b0;
+
+  always #0.8335 clk = ~clk;
+
+  gq_tbus_ctl_vif ctl (.clk(clk));
+
+  logic [TBUS_W-1:0] drive_words[PORTS];
+  logic [TBUS_W-1:0] chip_word;
+  logic [TBUS_W-1:0] chip_flops[TBUS_CHIP_FLOPS];
+
+  // Chip AND-OR mux of every drive
+  always_comb begin
+    chip_word = '0;
+    for (int p = 0; p < PORTS; p++) chip_word = chip_word | drive_words[p];
+  end
+
+  // Distribution flops, with a corruption knob on the first stage
+  always_ff @(posedge clk) begin
+    chip_flops[0] <= chip_word ^ ctl.corrupt;
+    for (int stage = 1; stage < TBUS_CHIP_FLOPS; stage++) chip_flops[stage] <= chip_flops[stage-1];
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    gq_apb_vif apb (.clk(clk));
+    gq_port_vif port (.clk(clk));
+
+    logic [DATA_W-1:0] rx_out_tdata;
+    logic [KEEP_W-1:0] rx_out_tkeep;
+    logic rx_out_tvalid;
+    logic rx_out_tlast;
+    logic [RX_OUT_USER_W-1:0] rx_out_tuser;
+    logic rx_in_tready;
+    logic tx_in_tready;
+    logic tx_out_tvalid;
+    logic [DATA_W-1:0] tx_out_tdata;
+    logic [KEEP_W-1:0] tx_out_tkeep;
+    logic tx_out_tlast;
+    logic [TX_OUT_USER_W-1:0] tx_out_tuser;
+
+    assign drive_words[p] = port.tbus_out.valid ? port.tbus_out : '0;
+    assign port.tbus_in   = chip_flops[TBUS_CHIP_FLOPS-1];
+
+    // Register in port order before the test starts
+    initial begin
+      #(0.01 * (p + 1));
+      gq_time_tests::register_port(apb, port);
+    end
+
+    gq_ptp_top u_dut (
+        .clk           (clk),
+        .rst_n         (port.rst_n),
+        .rx_in_tvalid  (1'b0),
+        .rx_in_tready  (rx_in_tready),
+        .rx_in_tdata   ('0),
+        .rx_in_tkeep   ('0),
+        .rx_in_tlast   (1'b0),
+        .rx_in_tuser   ('0),
+        .rx_out_tvalid (rx_out_tvalid),
+        .rx_out_tready (1'b1),
+        .rx_out_tdata  (rx_out_tdata),
+        .rx_out_tkeep  (rx_out_tkeep),
+        .rx_out_tlast  (rx_out_tlast),
+        .rx_out_tuser  (rx_out_tuser),
+        .tx_in_tvalid  (1'b0),
+        .tx_in_tready  (tx_in_tready),
+        .tx_in_tdata   ('0),
+        .tx_in_tkeep   ('0),
+        .tx_in_tlast   (1'b0),
+        .tx_in_tuser   ('0),
+        .tx_out_tvalid (tx_out_tvalid),
+        .tx_out_tready (1'b1),
+        .tx_out_tdata  (tx_out_tdata),
+        .tx_out_tkeep  (tx_out_tkeep),
+        .tx_out_tlast  (tx_out_tlast),
+        .tx_out_tuser  (tx_out_tuser),
+        .tx_ts_lane    (port.tx_ts_lane),
+        .tx_ts_pcs     (port.tx_ts_pcs),
+        .tbus_in_valid (port.tbus_in.valid),
+        .tbus_in_incr  (port.tbus_in.incr),
+        .tbus_in_freq  (port.tbus_in.freq),
+        .tbus_in_load  (port.tbus_in.load),
+        .tbus_in_epoch (port.tbus_in.epoch),
+        .tbus_in_tod   (port.tbus_in.tod),
+        .tbus_out_valid(port.tbus_out.valid),
+        .tbus_out_incr (port.tbus_out.incr),
+        .tbus_out_freq (port.tbus_out.freq),
+        .tbus_out_load (port.tbus_out.load),
+        .tbus_out_epoch(port.tbus_out.epoch),
+        .tbus_out_tod  (port.tbus_out.tod),
+        .tod_valid     (port.tod_valid),
+        .tod_epoch     (port.tod_epoch),
+        .tod_sec       (port.tod_sec),
+        .tod_ns        (port.tod_ns),
+        .tod_frac      (port.tod_frac),
+        .psel          (apb.psel),
+        .penable       (apb.penable),
+        .pwrite        (apb.pwrite),
+        .paddr         (apb.paddr),
+        .pwdata        (apb.pwdata),
+        .pstrb         (apb.pstrb),
+        .prdata        (apb.prdata),
+        .pready        (apb.pready),
+        .pslverr       (apb.pslverr),
+        .pps_in        (port.pps_in),
+        .pps_out       (port.pps_out),
+        .irq           (port.irq)
+    );
+  end
+
+  // Run the test named by +TEST
+  initial begin
+    string test;
+    ctl.corrupt = '0;
+    if (!$value$plusargs("TEST=%s", test)) test = "";
+    #0.1;
+    gq_time_tests::run_system(test, ctl);
+  end
+
+endmodule

@@ -1,0 +1,306 @@
+/* Register header against the register map of the specification */
+
+#include <stdint.h>
+#include <stdio.h>
+
+#include "gq_ptp_regs.h"
+
+static unsigned checks;
+static unsigned failures;
+
+static void check(const char *name, uint64_t got, uint64_t expected)
+{
+  checks++;
+  if (got != expected) {
+    failures++;
+    printf("ERROR %s is 0x%llx, expected 0x%llx\n", name, (unsigned long long)got,
+           (unsigned long long)expected);
+  }
+}
+
+#define CHECK(name, expected) check(#name, (uint64_t)(name), (uint64_t)(expected))
+
+/* Write bits [lsb + width - 1 : lsb] of a record held as EVQ_DATA0..7 */
+static void put(uint32_t record[8], unsigned lsb, unsigned width, uint64_t value)
+{
+  unsigned i;
+
+  for (i = 0; i < width; i++) {
+    unsigned bit = lsb + i;
+    record[bit / 32] &= ~(1u << (bit % 32));
+    record[bit / 32] |= (uint32_t)((value >> i) & 1u) << (bit % 32);
+  }
+}
+
+/* Offsets as listed in the register table */
+static void check_offsets(void)
+{
+  unsigned i;
+  char name[64];
+
+  CHECK(GQ_PTP_REG_ID, 0x000);
+  CHECK(GQ_PTP_REG_VERSION, 0x004);
+  CHECK(GQ_PTP_REG_CTRL, 0x008);
+  CHECK(GQ_PTP_REG_STATUS, 0x00C);
+  CHECK(GQ_PTP_REG_IRQ_EN, 0x010);
+  CHECK(GQ_PTP_REG_TIME_STATE, 0x014);
+  CHECK(GQ_PTP_REG_PORT_ID_HI, 0x020);
+  CHECK(GQ_PTP_REG_PORT_ID_LO, 0x024);
+  CHECK(GQ_PTP_REG_PORT_NUM, 0x028);
+  CHECK(GQ_PTP_REG_PARENT_ID_HI, 0x030);
+  CHECK(GQ_PTP_REG_PARENT_ID_LO, 0x034);
+  CHECK(GQ_PTP_REG_PARENT_NUM, 0x038);
+  CHECK(GQ_PTP_REG_DOMAIN, 0x03C);
+  CHECK(GQ_PTP_REG_RX_LATENCY, 0x040);
+  CHECK(GQ_PTP_REG_TX_LATENCY, 0x044);
+  CHECK(GQ_PTP_REG_DELAY_ASYM_HI, 0x048);
+  CHECK(GQ_PTP_REG_DELAY_ASYM_LO, 0x04C);
+  CHECK(GQ_PTP_REG_LANE_TIME, 0x050);
+  CHECK(GQ_PTP_REG_AGE_LIMIT, 0x054);
+  CHECK(GQ_PTP_REG_AGE_TICK, 0x058);
+  CHECK(GQ_PTP_REG_LOAD_PERIOD, 0x05C);
+  CHECK(GQ_PTP_REG_PPS_WIDTH, 0x060);
+  CHECK(GQ_PTP_REG_PPS_OFFSET, 0x064);
+  CHECK(GQ_PTP_REG_SLEW_SHIFT, 0x068);
+  CHECK(GQ_PTP_REG_INCR_HI, 0x070);
+  CHECK(GQ_PTP_REG_INCR_LO, 0x074);
+  CHECK(GQ_PTP_REG_SET_SEC_HI, 0x080);
+  CHECK(GQ_PTP_REG_SET_SEC_LO, 0x084);
+  CHECK(GQ_PTP_REG_SET_NS, 0x088);
+  CHECK(GQ_PTP_REG_SET_FRAC, 0x08C);
+  CHECK(GQ_PTP_REG_STEP_SEC_HI, 0x090);
+  CHECK(GQ_PTP_REG_STEP_SEC_LO, 0x094);
+  CHECK(GQ_PTP_REG_STEP_NS, 0x098);
+  CHECK(GQ_PTP_REG_STEP_FRAC, 0x09C);
+  CHECK(GQ_PTP_REG_SLEW_HI, 0x0A0);
+  CHECK(GQ_PTP_REG_SLEW_LO, 0x0A4);
+  CHECK(GQ_PTP_REG_TIME_CMD, 0x0A8);
+  CHECK(GQ_PTP_REG_SNAP_SEC_HI, 0x0B0);
+  CHECK(GQ_PTP_REG_SNAP_SEC_LO, 0x0B4);
+  CHECK(GQ_PTP_REG_SNAP_NS, 0x0B8);
+  CHECK(GQ_PTP_REG_SNAP_FRAC, 0x0BC);
+  CHECK(GQ_PTP_REG_PPS_SEC_HI, 0x0C0);
+  CHECK(GQ_PTP_REG_PPS_SEC_LO, 0x0C4);
+  CHECK(GQ_PTP_REG_PPS_NS, 0x0C8);
+  CHECK(GQ_PTP_REG_PPS_FRAC, 0x0CC);
+  CHECK(GQ_PTP_REG_EVQ_STATUS, 0x120);
+  CHECK(GQ_PTP_REG_EVQ_POP, 0x124);
+  CHECK(GQ_PTP_WINDOW_SIZE, 0x1000);
+  CHECK(GQ_PTP_SERVO_PARAMS, 8);
+  CHECK(GQ_PTP_SERVO_STATES, 16);
+
+  for (i = 0; i < 8; i++) {
+    snprintf(name, sizeof name, "GQ_PTP_REG_EVQ_DATA(%u)", i);
+    check(name, GQ_PTP_REG_EVQ_DATA(i), 0x100 + 4 * i);
+    snprintf(name, sizeof name, "GQ_PTP_REG_SERVO_PARAM(%u)", i);
+    check(name, GQ_PTP_REG_SERVO_PARAM(i), 0x180 + 4 * i);
+  }
+  for (i = 0; i < 16; i++) {
+    snprintf(name, sizeof name, "GQ_PTP_REG_SERVO_STATE(%u)", i);
+    check(name, GQ_PTP_REG_SERVO_STATE(i), 0x1C0 + 4 * i);
+  }
+  for (i = 0; i < 41; i++) {
+    snprintf(name, sizeof name, "GQ_PTP_REG_COUNTER(%u)", i);
+    check(name, GQ_PTP_REG_COUNTER(i), 0x200 + 4 * i);
+  }
+  CHECK(GQ_PTP_REG_COUNTER(40) + 4, 0x2A4);
+  CHECK(GQ_PTP_REG_SERVO_STATE(15) + 4, GQ_PTP_REG_COUNTER0);
+}
+
+/* Fields, masks and reset values */
+static void check_fields(void)
+{
+  CHECK(GQ_PTP_ID_VALUE, 0x47515054);
+  CHECK(GQ_PTP_VERSION_VALUE, 0x00010000);
+
+  CHECK(GQ_PTP_CTRL_ROLE_SHIFT, 0);
+  CHECK(GQ_PTP_CTRL_ROLE_MASK, 0x3);
+  CHECK(GQ_PTP_CTRL_DRIVE_EN, 0x4);
+  CHECK(GQ_PTP_CTRL_SERVO_EN, 0x8);
+  CHECK(GQ_PTP_CTRL_HW_FUP_EN, 0x10);
+  CHECK(GQ_PTP_CTRL_MASK, 0x1F);
+  CHECK(GQ_PTP_ROLE_DISABLED, 0);
+  CHECK(GQ_PTP_ROLE_MASTER, 1);
+  CHECK(GQ_PTP_ROLE_SLAVE, 2);
+  CHECK(GQ_PTP_ROLE_PASSIVE, 3);
+
+  CHECK(GQ_PTP_ST_HANDOVER_ERR, 1u << 0);
+  CHECK(GQ_PTP_ST_ECHO_MISMATCH, 1u << 1);
+  CHECK(GQ_PTP_ST_EVQ_OVERFLOW, 1u << 2);
+  CHECK(GQ_PTP_ST_STORE_FULL, 1u << 3);
+  CHECK(GQ_PTP_ST_TEMPLATE_DROP, 1u << 4);
+  CHECK(GQ_PTP_ST_RX_OVERFLOW, 1u << 5);
+  CHECK(GQ_PTP_ST_SERVO_STEP, 1u << 6);
+  CHECK(GQ_PTP_ST_SERVO_OUTLIER, 1u << 7);
+  CHECK(GQ_PTP_ST_PPS_IN, 1u << 8);
+  CHECK(GQ_PTP_ST_EVQ_NONEMPTY, 1u << 9);
+  CHECK(GQ_PTP_ST_TIME_LOST, 1u << 10);
+  CHECK(GQ_PTP_ST_MASK, 0x7FF);
+  CHECK(GQ_PTP_ST_STICKY_MASK, 0x5FF);
+
+  CHECK(GQ_PTP_TIME_STATE_VALID, 0x1);
+  CHECK(GQ_PTP_TIME_STATE_DRIVING, 0x2);
+  CHECK(GQ_PTP_TIME_STATE_SLEW_ACTIVE, 0x4);
+  CHECK(GQ_PTP_TIME_STATE_EPOCH_SHIFT, 4);
+  CHECK(GQ_PTP_TIME_STATE_EPOCH_MASK, 0xF0);
+
+  CHECK(GQ_PTP_PORT_NUM_MASK, 0xFFFF);
+  CHECK(GQ_PTP_DOMAIN_MASK, 0xFF);
+  CHECK(GQ_PTP_LANE_TIME_MASK, 0xFFFFF);
+  CHECK(GQ_PTP_AGE_LIMIT_MASK, 0xFF);
+  CHECK(GQ_PTP_SLEW_SHIFT_MASK, 0x1F);
+  CHECK(GQ_PTP_SLEW_SHIFT_MAX, 24);
+  CHECK(GQ_PTP_INCR_HI_MASK, 0xFFFF);
+  CHECK(GQ_PTP_SEC_HI_MASK, 0xFFFF);
+  CHECK(GQ_PTP_NS_MASK, 0x3FFFFFFF);
+
+  CHECK(GQ_PTP_LANE_TIME_RESET, 0xA3D7);
+  CHECK(GQ_PTP_AGE_LIMIT_RESET, 100);
+  CHECK(GQ_PTP_AGE_TICK_RESET, 600000);
+  CHECK(GQ_PTP_LOAD_PERIOD_RESET, 1024);
+  CHECK(GQ_PTP_PPS_WIDTH_RESET, 60000);
+  CHECK(GQ_PTP_SLEW_SHIFT_RESET, 13);
+  CHECK(GQ_PTP_INCR_HI_RESET, 0x01AA);
+  CHECK(GQ_PTP_INCR_LO_RESET, 0xAAAAAAAB);
+
+  CHECK(GQ_PTP_CMD_SET_TIME, 0x01);
+  CHECK(GQ_PTP_CMD_STEP, 0x02);
+  CHECK(GQ_PTP_CMD_SLEW, 0x04);
+  CHECK(GQ_PTP_CMD_INCR, 0x08);
+  CHECK(GQ_PTP_CMD_SNAPSHOT, 0x10);
+
+  CHECK(GQ_PTP_CAPTURE_NS_MASK, 0x3FFFFFFF);
+  CHECK(GQ_PTP_CAPTURE_VALID, 0x80000000u);
+  CHECK(GQ_PTP_EVQ_COUNT_MASK, 0x7F);
+  CHECK(GQ_PTP_EVQ_DEPTH, 64);
+  CHECK(GQ_PTP_EVQ_WORDS, 8);
+}
+
+/* Counter order of the counter table */
+static void check_counters(void)
+{
+  CHECK(GQ_PTP_CNT_RX_FRAMES, 0);
+  CHECK(GQ_PTP_CNT_RX_PTP, 1);
+  CHECK(GQ_PTP_CNT_RX_SYNC, 2);
+  CHECK(GQ_PTP_CNT_RX_DELAY_REQ, 3);
+  CHECK(GQ_PTP_CNT_RX_FOLLOW_UP, 4);
+  CHECK(GQ_PTP_CNT_RX_DELAY_RESP, 5);
+  CHECK(GQ_PTP_CNT_RX_OTHER_PTP, 6);
+  CHECK(GQ_PTP_CNT_RX_MALFORMED, 7);
+  CHECK(GQ_PTP_CNT_RX_ERRORED, 8);
+  CHECK(GQ_PTP_CNT_RX_OVERFLOW, 9);
+  CHECK(GQ_PTP_CNT_TX_FRAMES, 10);
+  CHECK(GQ_PTP_CNT_TX_PTP, 11);
+  CHECK(GQ_PTP_CNT_TX_SYNC, 12);
+  CHECK(GQ_PTP_CNT_TX_DELAY_REQ, 13);
+  CHECK(GQ_PTP_CNT_TX_FOLLOW_UP, 14);
+  CHECK(GQ_PTP_CNT_TX_DELAY_RESP, 15);
+  CHECK(GQ_PTP_CNT_TX_OTHER_PTP, 16);
+  CHECK(GQ_PTP_CNT_TX_MALFORMED, 17);
+  CHECK(GQ_PTP_CNT_TX_ERRORED, 18);
+  CHECK(GQ_PTP_CNT_TX_TEMPLATES, 19);
+  CHECK(GQ_PTP_CNT_TX_TIMESTAMPS, 20);
+  CHECK(GQ_PTP_CNT_SYNC_FOLLOW_UP, 21);
+  CHECK(GQ_PTP_CNT_SYNC_TIMEOUT, 22);
+  CHECK(GQ_PTP_CNT_SYNC_DUPLICATE, 23);
+  CHECK(GQ_PTP_CNT_SYNC_STORE_FULL, 24);
+  CHECK(GQ_PTP_CNT_SYNC_TX_TIMESTAMP, 25);
+  CHECK(GQ_PTP_CNT_DELAY_RESP_SENT, 26);
+  CHECK(GQ_PTP_CNT_MATCH_SYNC_RX, 27);
+  CHECK(GQ_PTP_CNT_MATCH_DELAY_TX, 28);
+  CHECK(GQ_PTP_CNT_TIMEOUT_OTHER, 29);
+  CHECK(GQ_PTP_CNT_DUPLICATE_OTHER, 30);
+  CHECK(GQ_PTP_CNT_STORE_FULL_OTHER, 31);
+  CHECK(GQ_PTP_CNT_ORPHAN, 32);
+  CHECK(GQ_PTP_CNT_ORPHAN_TEMPLATE, 33);
+  CHECK(GQ_PTP_CNT_TEMPLATE_DROP, 34);
+  CHECK(GQ_PTP_CNT_TEMPLATE_DUP, 35);
+  CHECK(GQ_PTP_CNT_SERVO_OUTLIER, 36);
+  CHECK(GQ_PTP_CNT_SERVO_STEP, 37);
+  CHECK(GQ_PTP_CNT_SERVO_MEAS_DROP, 38);
+  CHECK(GQ_PTP_CNT_PPS_IN, 39);
+  CHECK(GQ_PTP_CNT_EVQ_DROP, 40);
+  CHECK(GQ_PTP_NUM_COUNTERS, 41);
+}
+
+/* Event kinds, classes and record layout */
+static void check_events(void)
+{
+  uint32_t record[8];
+  unsigned i;
+
+  CHECK(GQ_PTP_EV_TIMEOUT, 1);
+  CHECK(GQ_PTP_EV_DUPLICATE, 2);
+  CHECK(GQ_PTP_EV_STORE_FULL, 3);
+  CHECK(GQ_PTP_EV_TEMPLATE_DROP, 4);
+  CHECK(GQ_PTP_EV_ORPHAN_TEMPLATE, 5);
+  CHECK(GQ_PTP_EV_TX_TIMESTAMP, 6);
+  CHECK(GQ_PTP_EV_PPS_IN, 7);
+  CHECK(GQ_PTP_EV_SERVO_STEP, 8);
+  CHECK(GQ_PTP_EV_SERVO_OUTLIER, 9);
+  CHECK(GQ_PTP_EV_TEMPLATE_DUP, 10);
+  CHECK(GQ_PTP_CLS_SYNC_TX, 0);
+  CHECK(GQ_PTP_CLS_DREQ_RX, 1);
+  CHECK(GQ_PTP_CLS_SYNC_RX, 2);
+  CHECK(GQ_PTP_CLS_DREQ_TX, 3);
+
+  CHECK(GQ_PTP_EVT_KIND_LSB, 252);
+  CHECK(GQ_PTP_EVT_KIND_W, 4);
+  CHECK(GQ_PTP_EVT_MCLS_LSB, 250);
+  CHECK(GQ_PTP_EVT_MCLS_W, 2);
+  CHECK(GQ_PTP_EVT_TS_VALID_LSB, 249);
+  CHECK(GQ_PTP_EVT_TS_VALID_W, 1);
+  CHECK(GQ_PTP_EVT_EPOCH_LSB, 245);
+  CHECK(GQ_PTP_EVT_EPOCH_W, 4);
+  CHECK(GQ_PTP_EVT_SLOT_LSB, 241);
+  CHECK(GQ_PTP_EVT_SLOT_W, 4);
+  CHECK(GQ_PTP_EVT_MSG_TYPE_LSB, 237);
+  CHECK(GQ_PTP_EVT_MSG_TYPE_W, 4);
+  CHECK(GQ_PTP_EVT_DOMAIN_LSB, 229);
+  CHECK(GQ_PTP_EVT_DOMAIN_W, 8);
+  CHECK(GQ_PTP_EVT_SEQ_ID_LSB, 213);
+  CHECK(GQ_PTP_EVT_SEQ_ID_W, 16);
+  CHECK(GQ_PTP_EVT_CLOCK_ID_LSB, 149);
+  CHECK(GQ_PTP_EVT_CLOCK_ID_W, 64);
+  CHECK(GQ_PTP_EVT_PORT_NUM_LSB, 133);
+  CHECK(GQ_PTP_EVT_PORT_NUM_W, 16);
+  CHECK(GQ_PTP_EVT_TS_SEC_LSB, 85);
+  CHECK(GQ_PTP_EVT_TS_SEC_W, 48);
+  CHECK(GQ_PTP_EVT_TS_NS_LSB, 55);
+  CHECK(GQ_PTP_EVT_TS_NS_W, 30);
+  CHECK(GQ_PTP_EVT_TS_FRAC_LSB, 23);
+  CHECK(GQ_PTP_EVT_TS_FRAC_W, 32);
+
+  /* Place fields at the positions of the record table, then extract them */
+  for (i = 0; i < 8; i++) record[i] = 0;
+  put(record, 252, 4, 7);
+  put(record, 249, 1, 1);
+  put(record, 245, 4, 5);
+  put(record, 85, 48, 0x123456789ABCull);
+  put(record, 55, 30, 999999999);
+  put(record, 23, 32, 0xDEADBEEF);
+  put(record, 133, 80 - 64, 0x4321);
+  put(record, 149, 64, 0x0011223344556677ull);
+  check("record word 7", record[7], 0x72A00000u);
+  CHECK(GQ_PTP_EVT_GET(record, KIND), 7);
+  CHECK(GQ_PTP_EVT_GET(record, TS_VALID), 1);
+  CHECK(GQ_PTP_EVT_GET(record, EPOCH), 5);
+  CHECK(GQ_PTP_EVT_GET(record, MCLS), 0);
+  CHECK(GQ_PTP_EVT_GET(record, TS_SEC), 0x123456789ABCull);
+  CHECK(GQ_PTP_EVT_GET(record, TS_NS), 999999999);
+  CHECK(GQ_PTP_EVT_GET(record, TS_FRAC), 0xDEADBEEF);
+  CHECK(GQ_PTP_EVT_GET(record, PORT_NUM), 0x4321);
+  CHECK(GQ_PTP_EVT_GET(record, CLOCK_ID), 0x0011223344556677ull);
+}
+
+int main(void)
+{
+  printf("register header test\n");
+  check_offsets();
+  check_fields();
+  check_counters();
+  check_events();
+  printf("%u checks, %u errors\n", checks, failures);
+  printf("%u passed, %u failed\n", failures == 0 ? 1u : 0u, failures == 0 ? 0u : 1u);
+  return failures == 0 ? 0 : 1;
+}
