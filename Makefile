@@ -86,3 +86,14 @@ synth-gl:
 	  $(SYN_NETLIST) dv/gl/gq_gl_tb.sv > $(SYN_DIR)/gl/compile.txt 2>&1 || { tail -20 $(SYN_DIR)/gl/compile.txt; exit 1; }
 	vvp -n $(SYN_DIR)/gl/gq_gl_tb.vvp | tee $(SYN_DIR)/gl/run.txt
 	@grep -qx "1 passed, 0 failed" $(SYN_DIR)/gl/run.txt
+
+# Measure line, branch and cover-point coverage of the RTL over every listed test
+COV_BUILD = $(BUILD)/cov
+
+.PHONY: coverage
+
+coverage:
+	@$(MAKE) --no-print-directory sim BUILD=$(COV_BUILD) \
+	  SIM_FLAGS="$(SIM_FLAGS) --coverage-line --coverage-user" \
+	  TB_SRC="$(TB_ORDER) $(shell cat dv/coverage/cover.f)"
+	COV_JOBS=$(JOBS) bash dv/scripts/coverage.sh $(COV_BUILD)

@@ -105,6 +105,13 @@ on every beat but the last, and contiguous from bit 0 on the last. A frame
 carries no FCS. A transfer happens in a cycle in which ``tvalid`` and
 ``tready`` are both high.
 
+The MAC side runs at 100GbE line rate. The first beats of two frames on
+``rx_in``, and the first-beat transfers of two frames on ``tx_out``, are at
+least 84 byte times apart (a minimum frame with its preamble and gap, 6.72 ns
+or about four cycles). The stream capacity of 153.6 Gb/s is above line rate,
+so the switch side can burst faster than that, and the match store's request
+bound in `Match store`_ follows from this rule.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 8 70
@@ -257,8 +264,10 @@ Bus word
 The master time carried by consecutive valid words of one driver obeys
 ``tod(n) = tod(n-1) + incr(n)``, except at a word with a new epoch (a step or
 a set-time). Every word with a new epoch has ``load`` set. The driver also sets
-``load`` every ``LOAD_PERIOD`` words and on its first word after it starts to
-drive.
+``load`` on its first word after it starts to drive, and on the word sent
+``LOAD_PERIOD`` words after its previous load of any kind. ``LOAD_PERIOD`` is
+read 8 cycles before each word is sent. A driver sends ``incr`` equal to
+``freq`` except in the words of a slew.
 
 Local counter
 ~~~~~~~~~~~~~
@@ -272,48 +281,66 @@ frequency F. For the bus word W on ``tbus_in`` in cycle n:
 * ``W.valid`` low: LT = LT + F. Every instance therefore flywheels identically
   at the disciplined frequency, without a slew step that was running.
 
-After reset LT = 0, V = 0, E = 0 and F = ``NOMINAL_INCR``. The state after
-word n is seen on ``tod_*`` in cycle n + ``D_TOD`` (``D_TOD`` = 2). The same
-value in the same cycle is used by every timestamp of the instance. Because
+After reset LT = 0, V = 0, E = 0 and F = ``NOMINAL_INCR``, and the first word
+applied is the one on ``tbus_in`` in the first cycle with ``rst_n`` high. The
+state after word n is seen on ``tod_*`` in cycle n + ``D_TOD`` (``D_TOD`` = 7),
+so ``tod_*`` shows the reset state in the first 7 cycles after reset. The same
+value in the same cycle is used by every timestamp of the
+instance. Because
 every instance applies the same rule to the same words, all valid local times
 of a chip are equal in every cycle.
 
 Master counter and driving
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Only a driving instance runs its master counter. While it drives, its
-``tbus_out`` carries the master time, and the master time of the word sent in
-cycle n is seen on ``tod_*`` of every instance in cycle n +
-``TBUS_CHIP_FLOPS`` + ``D_TOD``.
+The master counter of a driving instance produces one bus word per cycle.
+While the instance drives, its ``tbus_out`` carries the master time, and the
+master time of the word sent in cycle n is seen on ``tod_*`` of every instance
+in cycle n + ``TBUS_CHIP_FLOPS`` + ``D_TOD``. ``TIME_STATE.driving`` is
+``tbus_out_valid``.
 
-The frequency word is ``INCR_HI:INCR_LO`` after a ``TIME_CMD.INCR`` write, or
-the servo's word while ``CTRL.servo_en`` is set. It takes effect on the bus
-word after the command.
+The frequency word (``freq``) is ``NOMINAL_INCR`` after reset. It becomes
+``INCR_HI:INCR_LO`` after a ``TIME_CMD.INCR`` write, the servo's word after a
+servo increment command, and the held frequency F at a handover.
 
-A driver starts as follows:
+Drive is requested by ``CTRL.drive_en``. Below, d is the first cycle in which
+a write that sets ``drive_en`` takes effect (the cycle after its access
+phase), and the instance acts as follows:
 
-* Drive is requested by ``CTRL.drive_en``. It takes effect only while the
-  local time is valid, or after a set-time.
-* When ``drive_en`` rises on an instance with valid local time, the instance
-  waits until ``tbus_in`` has been invalid for ``L`` consecutive cycles. It
-  then seeds its master counter from its local time, advances it at twice
-  the held frequency F for ``L`` cycles to make up for the loop latency, and
-  starts to drive with a load. Every receiver flywheels at F through the
-  gap, so time is continuous: the first load carries exactly the time that
-  the receivers reach by flywheeling.
-* When ``drive_en`` is set on an instance without valid local time, the
-  instance sets the sticky ``STATUS.handover_err`` bit and does not drive.
-  A later set-time loads the master counter directly and the instance starts
-  to drive with a load at once.
-* Clearing ``drive_en`` or a reset stops the drive in the next cycle.
+* Handover. If ``tod_valid`` is high in cycle d, the instance waits for the
+  old driver to stop. Let s be the first cycle after d in which ``tbus_in``
+  was invalid in each of the cycles s - 6 to s - 2. These are ``L`` + 1
+  cycles, so that the last word of the old driver has reached ``tod_*`` by
+  cycle s. In cycle s the instance seeds its master counter with ``tod_*`` of
+  cycle s and advances it at 2F for 17 cycles, which makes up for its own
+  pipeline, the chip flops and ``D_TOD``. It sends its first word in cycle
+  s + 26, with ``load`` set, ``incr`` = ``freq`` = F and the epoch of
+  ``tod_epoch`` in cycle s. Every receiver flywheels at F through the gap, so
+  the first word carries exactly the time that the receivers reach by
+  flywheeling, and time is continuous. For example, when the handover is
+  pending and the last word of the old driver is on ``tbus_in`` in cycle
+  k - 1, the first word of the new driver is on ``tbus_out`` in cycle k + 32.
+  A valid word on ``tbus_in`` during the 17 catch-up cycles sends the
+  instance back to waiting.
+* No valid time. If ``tod_valid`` is low in cycle d, the instance pulses
+  ``STATUS.handover_err`` and does not drive, until a set-time or until
+  ``drive_en`` is cleared and set again.
+* Set-time. A set-time on an instance with ``drive_en`` set that does not
+  drive starts the drive at once, and the set-time word is its first word.
+  This holds in the handover wait and catch-up too. A set-time while
+  ``drive_en`` is clear has no effect.
+* Stop. When ``drive_en`` is low in cycle x, ``tbus_out_valid`` is low from
+  cycle x + 1 on, and a running slew ends. While ``rst_n`` is low,
+  ``tbus_out_valid`` is low at once.
 
-While driving, the instance compares each word on ``tbus_in`` with the word
-it sent ``TBUS_CHIP_FLOPS`` cycles earlier. A difference sets the sticky
-``STATUS.echo_mismatch`` bit. Two drivers at once are a software error, which
-this check reveals.
+While driving, the instance compares each word on ``tbus_in`` in cycle n with
+the valid word that it sent in cycle n - ``TBUS_CHIP_FLOPS``. A difference in
+any field sets the sticky ``STATUS.echo_mismatch`` bit. Two drivers at once
+are a software error, which this check reveals.
 
-``STATUS.time_lost`` is set when ``tbus_in`` becomes invalid while the local
-time is valid.
+``STATUS.time_lost`` is set when the word on ``tbus_in`` in cycle n is
+invalid, the word in cycle n - 1 was valid, and V was 1 before word n. Note
+that every handover sets it on every instance.
 
 Set-time, step, slew and increment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -323,6 +350,14 @@ or, while ``CTRL.servo_en`` is set, from the servo (step, slew, increment).
 While the servo is enabled, software step, slew and increment commands are
 ignored. Set-time is always accepted from software.
 
+A command acts on the bus word sent in cycle a + ``TOD_CMD_MAX``
+(``TOD_CMD_MAX`` = 10), where a is the access phase of the ``TIME_CMD``
+write. A servo command acts on the word sent ``TOD_CMD_MAX`` - 1 cycles after
+the cycle in which the servo issues it. Below, n is that word and E the epoch
+of the word before it, which is the epoch of the word sent in the previous
+cycle by a driving instance, or ``tod_epoch`` in cycle a + 1 when the
+instance did not drive.
+
 .. list-table::
    :header-rows: 1
    :widths: 15 85
@@ -330,32 +365,41 @@ ignored. Set-time is always accepted from software.
    * - Command
      - Effect on the bus
    * - Set-time
-     - Within ``TOD_CMD_MAX`` = 16 cycles of the command, the driver sends a
-       load with epoch + 1 whose ``tod`` equals the set value ``SET_*``
-       exactly (guard bits zero). On an instance that does not drive, the
-       master counter still takes the value, and drive starts as described
-       above.
+     - Word n is a load with epoch E + 1 whose ``tod`` equals the set value
+       ``SET_*`` exactly (guard bits zero). It acts only while ``drive_en``
+       is set, and it starts the drive of an instance that does not drive.
    * - Step
-     - Within ``TOD_CMD_MAX`` cycles, the driver sends a load with epoch + 1
-       whose ``tod`` is ``tod(n-1) + incr(n) + offset``. The offset is added
-       exactly, including a nanosecond wrap at 10^9 and a seconds borrow.
-       A step on an instance that does not drive has no effect.
+     - Word n is a load with epoch E + 1 whose ``tod`` is ``tod(n-1) +
+       incr(n) + offset``, with ``tod(n-1)`` the master time of the previous
+       word. The offset is added exactly, including a nanosecond wrap at 10^9
+       (twice when the sum needs it) and a seconds borrow. A step has no
+       effect unless the instance sends word n.
    * - Slew
-     - With offset O (signed, 2^-16 ns) and shift S = ``SLEW_SHIFT``, the
-       next 2^S words have ``incr = freq + (O << (24 - S))`` in 2^-40 ns. The
-       total added is exactly O. S is at most 24, so the step is exact and
-       no residue is left. A new slew replaces a running one, and the unused
-       part of the old slew is discarded. ``TIME_STATE.slew_active`` is set
-       while a slew runs.
+     - With offset O (signed, 2^-16 ns) and S = ``SLEW_SHIFT`` in cycle
+       a + 1, word n and the next 2^S - 1 words have ``incr = freq +
+       (O << (24 - S))`` in 2^-40 ns, modulo 2^48. The total added is exactly
+       O. S is at most 24, so the step is exact and no residue is left. A
+       slew has no effect unless the instance sends word n. A new slew
+       replaces a running one from its word n on, and the unused part of the
+       old slew is discarded. A slew ends early when the drive stops.
+       ``TIME_STATE.slew_active`` is high in cycle x when the word sent in
+       cycle x + 7 is a slew word.
    * - Increment
-     - The frequency word becomes the new value from the next word on. A
-       running slew continues on top of it.
+     - Word n and the later words have the new ``freq``, and a running slew
+       continues on top of it. The command is also accepted while the
+       instance does not drive, and the value is then used when a set-time
+       starts the drive. A handover seed in cycle s sets the frequency word
+       to F. An increment command that reaches the counter before cycle s is
+       overwritten. One that reaches it in cycle s or later acts on its word
+       n, but never on the first word sent, which always has ``freq`` = F.
 
-The slew step must be smaller than half the frequency word, so that time
-never runs backward. Commands are applied in the order received, each exactly
-once. When a set-time and a step arrive in one ``TIME_CMD`` write, only the
-set-time acts, and when a step and a slew arrive together, only the step
-acts.
+``SET_NS`` and ``STEP_NS`` must be below 10^9, and the slew step must be
+smaller than half the frequency word, so that time never runs backward.
+Commands are applied in the order received, each exactly once, so commands
+in consecutive cycles act on consecutive words. When a set-time and a step
+arrive in one cycle, only the set-time acts, and a slew in the same cycle as
+a set-time or a step is dropped. A set-time or a step does not end a running
+slew.
 
 1PPS
 ~~~~
@@ -363,14 +407,18 @@ acts.
 ``pps_out`` is high in cycles c + 1 to c + ``PPS_WIDTH`` for every cycle c
 in which ``tod_valid`` is high in c and c - 1 and the seconds of
 ``tod(c) - PPS_OFFSET`` differ from those of ``tod(c - 1) - PPS_OFFSET``.
-``PPS_OFFSET`` is signed nanoseconds, with magnitude below 10^9. A new second
-during a pulse restarts its width. ``PPS_WIDTH`` = 0 disables the output.
+``PPS_OFFSET`` is signed nanoseconds, with magnitude below 10^9, and the value
+applied to ``tod(c)`` is the one of cycle c - 4. ``PPS_WIDTH`` is read in
+cycle c. A new second during a pulse restarts its width. ``PPS_WIDTH`` = 0
+disables the output.
 
 ``pps_in`` is synchronized by ``PPS_SYNC_STAGES`` = 2 flops. Let c be a cycle
 in which ``pps_in`` is high at the clock edge that ends c and was low at the
 edge that ends c - 1. The event reports the local time ``tod_*`` of cycle c
 (fraction truncated to 32 bits) with its epoch and valid bit, in an
-``EV_PPS_IN`` record, the ``PPS_*`` capture registers and ``CNT_PPS_IN``.
+``EV_PPS_IN`` record, the ``PPS_*`` capture registers and ``CNT_PPS_IN``. The
+time counter issues the record in cycle c + ``PPS_SYNC_STAGES`` + 1. Every
+other field of the record is zero.
 
 Timestamp capture
 -----------------
@@ -394,7 +442,10 @@ transferred on ``rx_in`` (ingress) or on ``tx_out`` (egress). ``lane`` and
 
 The MAC must choose ``lane`` and ``pcs`` so that ``tod(c)`` plus the lane
 and correction terms is the time at which the start of the frame passes the
-reference plane less the fixed latency. The 4 lanes of ``LANE_TIME`` (reset
+MAC's own reference point. ``RX_LATENCY`` is the fixed time from the wire to
+that point on receive, and ``TX_LATENCY`` the fixed time from that point to
+the wire on transmit, so both timestamps refer to the wire. ``tod(c)`` stands
+for the start of cycle c. The 4 lanes of ``LANE_TIME`` (reset
 value 0.64 ns) and the correction range of [0, 1) ns together must cover a
 whole clock period of 1.667 ns.
 
@@ -411,7 +462,12 @@ the source MAC address:
 * UDP over IPv6: EtherType 0x86DD, next header 17 (no extension headers),
   destination port 319 or 320.
 
-An IPv4 fragment (non-zero offset or MF set) is not PTP.
+An IPv4 fragment (non-zero offset or MF set) is not PTP. An IPv4 header with
+IHL below 5 is taken as 20 bytes long to find the UDP header. The IP version
+field, the IPv4 header checksum and the UDP length are not checked. A TPID,
+EtherType or destination port counts only when the frame holds both of its
+bytes, so a frame that ends before its UDP destination port is not PTP.
+``vlans`` counts the tags of every frame, PTP or not.
 
 A PTP frame is malformed when any of these holds:
 
@@ -424,7 +480,8 @@ A PTP frame is malformed when any of these holds:
 
 The parser extracts messageType, versionPTP, domainNumber, flagField,
 correctionField, sourcePortIdentity, sequenceId, the 10-byte body timestamp
-and requestingPortIdentity. Fields that the frame does not reach read as zero.
+and requestingPortIdentity. Bytes beyond the end of the frame read as zero,
+also inside a field that the frame reaches only in part.
 
 Ingress path
 ------------
@@ -434,21 +491,24 @@ Timing
 
 ``rx_in_tready`` is high in every cycle out of reset. A beat transferred on
 ``rx_in`` in cycle c enters the output buffer in cycle c + ``D_RX``
-(``D_RX`` = 8). The buffer holds up to 64 beats and presents its oldest beat
+(``D_RX`` = 4). The buffer holds up to 64 beats and presents its oldest beat
 on ``rx_out`` in every cycle in which it holds one, including the cycle in
 which that beat entered. While ``rx_out_tready`` is high, every beat
 therefore leaves exactly ``D_RX`` cycles after it arrived, with the gaps of
 ``rx_in`` preserved. Frame contents never change except where a frame is cut
-below.
+below. Frames are delimited by ``tlast``, and the ``start`` bit is only used
+to find the first frame after reset.
 
 Buffer occupancy is counted at the start of a cycle, before that cycle's
 ``rx_out`` transfer. A beat that enters while 63 beats are held is written
-with ``tlast`` and the error flag set and ends its frame on ``rx_out``. The
-later beats of that frame are discarded. A frame whose first beat enters
-while 64 beats are held is discarded whole. Each cut or discarded frame
-increments ``CNT_RX_OVERFLOW`` once and sets ``STATUS.rx_overflow``. Note
-that a cut frame keeps the timestamp and classification of its first beats
-on its new last beat.
+with ``tlast`` and the error flag set and ends its frame on ``rx_out``, even
+when it is the frame's own last beat. The later beats of that frame are
+discarded. A frame whose first beat enters while 64 beats are held is
+discarded whole. Each cut or discarded frame increments ``CNT_RX_OVERFLOW``
+once and sets ``STATUS.rx_overflow``. The new last beat of a cut frame
+carries the frame's timestamp, but its classification reads as not PTP
+(``encap`` 3, all other classification fields zero), because the cut comes
+before the parser has seen the end of the frame.
 
 Last-beat sideband
 ~~~~~~~~~~~~~~~~~~
@@ -463,6 +523,8 @@ Match requests
 
 A frame issues at most one request, at its last beat, and only when it has no
 MAC error, is PTP and not malformed, and its capture had valid local time.
+The error marks of an overflow cut and of the first frame after reset do not
+suppress the request, because they concern ``rx_out`` only.
 
 .. list-table::
    :header-rows: 1
@@ -509,9 +571,10 @@ Acceptance and merge
 
 After reset, ``tx_in`` discards beats up to and including the first beat with
 ``tlast`` set, and the following beat starts the first frame. A frame whose
-``tmpl`` bit is set on its first beat is a template. It is accepted at full
-rate, never transmitted, and written into a free slot of the template buffer
-with its parse result. Without a free slot, or when the template is longer
+``tmpl`` bit is set on its first beat is a template. Its first beat is
+taken like any first beat, and its later beats in every cycle in which they
+are valid. A template is never transmitted. It is written into a free slot of
+the template buffer with its parse result. Without a free slot, or when the template is longer
 than 8 beats (256 bytes), it is dropped with an ``EV_TEMPLATE_DROP`` event.
 
 Filled frames from the engine and frames from ``tx_in`` are merged at frame
@@ -523,13 +586,28 @@ interleaving between the two is otherwise free.
 Rewrite pipe
 ~~~~~~~~~~~~
 
-Every accepted frame passes an elastic pipe. A beat accepted in cycle c
-leaves on ``tx_out`` in cycle c + ``D_TX`` (``D_TX`` = 12) when the frame had
-no gap and ``tx_out_tready`` was high. A frame with a gap is held at the
-output until its rewrite is final, while its later beats keep entering. The
-output never reorders frames and never changes bytes outside the fields
-below. ``tx_in_tready`` falls only when the pipe is full because of
-``tx_out`` backpressure, or while a filled frame passes.
+Every accepted frame passes an elastic pipe of ``D_TX`` stages (``D_TX`` =
+9) and one skid beat. A beat moves on whenever the stage ahead of it is empty
+or moving, so gaps close up. While ``tx_out_tready`` is high and no earlier
+frame is still waiting, a beat accepted in cycle c leaves on ``tx_out`` in
+cycle c + ``D_TX``, for every frame without a gap.
+
+``D_TX`` is the parser latency (``PARSE_LAT`` = 3), plus two beats, plus
+three compute stages, plus the output register. Two beats is the farthest
+that the last byte the parser needs (the end of requestingPortIdentity) can
+follow the first changed field. This happens on untagged IPv6 and on IPv4
+with IHL 15 and two tags.
+
+A frame with a gap can be held at the output until its rewrite is final,
+while its later beats keep entering. A hold starts at the beat that holds the
+first field that the rewrite can change, which is the UDP checksum, or the
+correctionField on L2. Only frames whose EtherType after the tags is PTP,
+IPv4 with protocol UDP (not a fragment) or IPv6 with next header UDP can be
+held. Every other frame keeps the fixed latency with gaps as well.
+
+The output never reorders frames and never changes bytes outside the fields
+below. ``tx_in_tready`` falls only when the pipe and the skid beat are full
+because of ``tx_out`` backpressure, or while a filled frame passes.
 
 Three rewrites exist:
 
@@ -546,11 +624,13 @@ Three rewrites exist:
      - receiveTimestamp = {t4.sec, t4.ns}. correctionField = sat(base -
        t4.frac[31:16]).
    * - Delay_Req from ``tx_in``
-     - correctionField = sat(base - delayAsymmetry), when not malformed and
-       without the abort flag.
+     - correctionField = sat(base - delayAsymmetry), when not malformed.
 
 ``base`` is the frame's own correctionField. ``sat`` computes the exact sum
-and clamps it to [-2^63, 2^63 - 1]. Every other frame leaves unchanged.
+and clamps it to [-2^63, 2^63 - 1]. A filled frame is rewritten only when it
+parses as PTP and is not malformed. Every other frame leaves unchanged.
+The abort flag does not change the rewrite, because it arrives with the last
+beat, often after the rewritten fields have left.
 
 For UDP frames the UDP checksum is updated incrementally over every changed
 16-bit word of the correctionField and the body timestamp (RFC 1624,
@@ -590,7 +670,13 @@ without the error flag, the frame acts as follows:
 
 A frame yields at most one transmit-timestamp event. An aborted frame yields
 nothing: no insert, no event, and it is not an egress Sync. A Delay_Req
-without valid time inserts nothing.
+without valid time inserts nothing. The role and enables are read
+``CAPTURE_LAT`` cycles after the last beat leaves (``CAPTURE_LAT`` = 4), and
+the insert or event follows one cycle later.
+
+An ``EV_TX_TIMESTAMP`` record carries the timestamp with its valid bit and
+epoch. For a PTP frame it also carries messageType, domainNumber, sequenceId
+and sourcePortIdentity (in ``port_id``). Its other fields are zero.
 
 Egress counters
 ~~~~~~~~~~~~~~~
@@ -599,9 +685,10 @@ Each frame is counted once when its last beat leaves ``tx_out``:
 ``CNT_TX_FRAMES`` always, ``CNT_TX_ERRORED`` with the error flag, otherwise
 ``CNT_TX_MALFORMED`` or ``CNT_TX_PTP`` and one of ``CNT_TX_SYNC`` (two-step
 Sync only), ``CNT_TX_DELAY_REQ``, ``CNT_TX_FOLLOW_UP``,
-``CNT_TX_DELAY_RESP`` or ``CNT_TX_OTHER_PTP``. Templates count in
-``CNT_TX_TEMPLATES`` when accepted and ``CNT_TX_TIMESTAMPS`` counts every
-transmit-timestamp event.
+``CNT_TX_DELAY_RESP`` or ``CNT_TX_OTHER_PTP``. A one-step Sync counts as
+``CNT_TX_OTHER_PTP``. Every template taken from ``tx_in`` counts in
+``CNT_TX_TEMPLATES``, including one that the engine drops, and
+``CNT_TX_TIMESTAMPS`` counts every transmit-timestamp event.
 
 Match store
 -----------
@@ -613,9 +700,28 @@ timestamp (with epoch and correction) or a template slot.
 
 Requests come from the ingress path, the egress path and the engine, and age-
 out requests are made inside. The store executes one request per cycle, and
-the results are as if the requests ran one at a time in issue order. Requests
-from different sources in one cycle are ordered by a round-robin arbiter. The
+the results are as if the requests ran one at a time in issue order. The
 store never stalls a source.
+
+Each source presents at most one request per cycle. A request presented in
+cycle p waits in the FIFO of its source and can be issued from cycle p + 1.
+In every cycle the store issues one request, chosen round-robin among the
+sources whose FIFO holds a request and the age-out logic. The order is
+ingress, egress, engine, age-out, and the search starts after the requester
+issued last (at ingress after reset). The outcome of a request issued in cycle
+i appears on the job, measurement and event outputs in cycle i + 7, so a
+request presented to an idle store shows its outcome 8 cycles later. An
+allocation shows nothing. A reset loses the requests in the FIFOs and the
+outcomes in flight.
+
+The ingress and egress FIFOs hold 8 requests and the engine FIFO holds 16.
+A FIFO that holds a request is served at least once in every four cycles.
+The ingress and egress paths must therefore present at most 7 + floor(n / 4)
+requests in any n consecutive cycles. An event message takes at least 84 byte
+times on a 100GbE line, about four cycles, so a port at line rate meets this
+bound. The engine FIFO cannot overflow because each of its requests holds one
+of the 16 template slots until the store sends the job for that slot. A
+request that finds its FIFO full is lost, and the checker flags it.
 
 .. list-table::
    :header-rows: 1
@@ -648,25 +754,26 @@ store never stalls a source.
      - allocate, waiting for its timestamp (early template)
    * - template
      - waiting template
-     - ``EV_TEMPLATE_DUP``, older slot freed, newer stored
+     - ``EV_TEMPLATE_DUP`` and a drop job for the older slot, newer slot
+       stored, age restarted
    * - template
      - no entry, store full
-     - ``EV_TEMPLATE_DROP``, slot freed
+     - ``EV_TEMPLATE_DROP`` and a drop job for the slot
    * - lookup
      - timestamp
      - measurement to the servo, entry freed
    * - lookup
-     - none
-     - ``CNT_ORPHAN``
+     - none, or a waiting template
+     - ``CNT_ORPHAN``, nothing changed
    * - age-out
-     - timestamp older than the limit
+     - timestamp expired
      - ``EV_TIMEOUT`` with the timestamp, entry freed
    * - age-out
-     - template older than the limit
-     - ``EV_ORPHAN_TEMPLATE``, slot freed
-   * - role change
-     - classes outside the new role
-     - as age-out, at once
+     - template expired
+     - ``EV_ORPHAN_TEMPLATE`` and a drop job for the slot, entry freed
+   * - flush
+     - entry of a class that the role does not own
+     - as age-out
 
 Master role owns ``SYNC_TX`` and ``DREQ_RX``, and slave role owns
 ``SYNC_RX`` and ``DREQ_TX``. Disabled and passive roles own no class. A
@@ -676,15 +783,106 @@ template of any other type is dropped by the engine with
 ``EV_TEMPLATE_DROP``. A late template, which comes after its timestamp timed
 out, waits as an early template and ages out as an orphan.
 
+The store checks neither the role nor the class of a request. Templates must
+carry ``SYNC_TX`` or ``DREQ_RX`` and lookups ``SYNC_RX`` or ``DREQ_TX``, and
+the checker flags any other pairing. Every request from the engine is a
+template, and the store reads only its key and slot.
+
+Outputs
+~~~~~~~
+
+Every request yields at most one job, one measurement, one event record and
+one counter increment, in the same cycle. A template event always comes with
+the drop job for the same slot. The job, measurement and record fields are
+as follows. Fields not named are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Output
+     - Fields
+   * - Fill job
+     - ``drop`` = 0, ``slot`` of the template, ``mcls`` of the key,
+       ``epoch`` and ``ts`` of the timestamp
+   * - Drop job
+     - ``drop`` = 1, ``slot`` to free, ``mcls`` of the key
+   * - Measurement
+     - ``kind`` = ``MEAS_SYNC`` for ``SYNC_RX`` and ``MEAS_DELAY`` for
+       ``DREQ_TX``. ``epoch`` and ``local_ts`` of the stored timestamp (t2 or
+       t3), ``remote_ts`` = ``body_ts`` of the lookup (t1 or t4), ``corr`` =
+       sat(stored correction + lookup correction)
+   * - Event record
+     - ``kind``, and ``mcls``, ``domain``, ``port_id`` and ``seq_id`` of the
+       key. ``ts_valid``, ``epoch`` and ``ts`` of the timestamp named below,
+       ``slot`` of the slot named below
+
+``sat`` is the exact 64-bit signed sum clamped to [-2^63, 2^63 - 1].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Event
+     - Timestamp
+     - Slot
+   * - ``EV_TIMEOUT``, insert without valid time
+     - none (``ts_valid`` = 0)
+     - none
+   * - ``EV_TIMEOUT``, age-out or flush
+     - the stored one
+     - none
+   * - ``EV_DUPLICATE``
+     - the replaced, older one
+     - none
+   * - ``EV_STORE_FULL``
+     - the new one
+     - none
+   * - ``EV_TEMPLATE_DUP``
+     - none
+     - the older slot
+   * - ``EV_TEMPLATE_DROP``
+     - none
+     - the new slot
+   * - ``EV_ORPHAN_TEMPLATE``
+     - none
+     - the stored slot
+
 Age
 ~~~
 
-A global age counter of 8 bits advances every ``AGE_TICK`` cycles. An entry
-records the counter when it is allocated or refreshed and expires once the
-counter has advanced by ``AGE_LIMIT`` or more. An entry therefore expires
-between (``AGE_LIMIT`` - 1) x ``AGE_TICK`` and ``AGE_LIMIT`` x ``AGE_TICK``
-+ 16 cycles after it was written. ``AGE_TICK`` or ``AGE_LIMIT`` of zero
-disables age-out.
+A global age counter of 8 bits advances once every ``AGE_TICK`` cycles, and
+a change of ``AGE_TICK`` restarts the period. An entry records the counter
+when it is allocated and when a duplicate replaces it. It expires in the
+first cycle in which the counter has advanced by ``AGE_LIMIT`` or more since
+then, counted modulo 256, and it stays expired until it is freed.
+``AGE_TICK`` or ``AGE_LIMIT`` of zero disables age-out, and expired entries
+then wait until it is enabled again.
+
+Expired entries leave one at a time through the arbiter as age-out
+requests. The age-out logic chooses an entry from the state of a few cycles
+earlier, and the request acts only on the entry it was chosen for. It does
+nothing, and its issue slot shows no outcome, when one of the six requests
+issued just before it frees or renews that entry, or when the role or the age
+configuration changes in between. A renewal does not stop a flush.
+
+Take an entry written by a request presented in cycle p to an idle
+store. Its age-out outcome appears in a cycle between p + (``AGE_LIMIT`` - 1)
+x ``AGE_TICK`` + 16 and p + ``AGE_LIMIT`` x ``AGE_TICK`` + 15. A later issue
+of the writing request moves both bounds by the same number of cycles.
+Waiting requests and other expired entries delay the outcome by at most 3
+cycles plus four cycles for each age-out request issued ahead of it.
+
+Flush
+~~~~~
+
+An entry whose class the current role does not own is flushed as by age-out,
+whether it was written before or after the role changed. After a change of
+``role`` in cycle r, the first flush outcome appears in cycle r + 9 when no
+other request waits, and the others follow as age-out outcomes do. The flush
+of an entry allocated by a request issued in cycle i appears no earlier than
+cycle i + 13. A request in flight during the change sees the old or the new
+role.
 
 Outcome counters
 ~~~~~~~~~~~~~~~~
@@ -696,7 +894,7 @@ Outcome counters
    * - Counter
      - Counted when
    * - ``CNT_SYNC_FOLLOW_UP``
-     - a ``SYNC_TX`` timestamp completes with a template
+     - a ``SYNC_TX`` timestamp completes with a template (a fill job)
    * - ``CNT_SYNC_TIMEOUT``
      - a ``SYNC_TX`` timestamp ages out, is flushed, or is inserted without
        valid time
@@ -712,7 +910,9 @@ Outcome counters
      - a lookup hits
    * - ``CNT_TIMEOUT_OTHER``, ``CNT_DUPLICATE_OTHER``, ``CNT_STORE_FULL_OTHER``
      - the same outcomes for the other classes
-   * - ``CNT_ORPHAN``, ``CNT_ORPHAN_TEMPLATE``, ``CNT_TEMPLATE_DROP``, ``CNT_TEMPLATE_DUP``
+   * - ``CNT_ORPHAN``
+     - a lookup misses
+   * - ``CNT_ORPHAN_TEMPLATE``, ``CNT_TEMPLATE_DROP``, ``CNT_TEMPLATE_DUP``
      - the matching event
 
 Every egress Sync yields exactly one outcome. At every quiet point
@@ -724,46 +924,537 @@ can overflow. Its drop counter closes the account.
 Follow-up and response engine
 -----------------------------
 
-The engine holds 16 template slots of up to 8 beats. It writes each template
-with its parse result and issues the template request to the store after the
-last beat, only when the template is a PTP Follow_Up or Delay_Resp, not
-malformed and not aborted. Otherwise it frees the slot with an
-``EV_TEMPLATE_DROP`` event.
+The engine holds 16 template slots of up to 8 beats (256 bytes) in one
+128 x 256 RAM. Slot s occupies words 8s to 8s + 7. After reset every slot is
+free and no job is queued.
 
-A job from the store names a slot and brings the timestamp t. The engine
-sends the slot's frame into the merge one beat per cycle, in job order, with
-the rewrite of `Rewrite pipe`_, and frees the slot after its last beat. A job
-marked as a drop frees the slot without sending.
+Templates
+~~~~~~~~~
+
+Template beats arrive from the egress path one per cycle, back to back, and
+are never stalled. At the first beat of a template the engine takes the
+lowest-numbered slot that is free at the start of that cycle, so a slot freed
+in the same cycle is not yet chosen. Beats 0 to 7 are written to the slot.
+
+In the cycle after the last beat the engine issues exactly one of two
+results. The template request is issued when all of these hold:
+
+* A slot was free at the first beat.
+* The template has at most 8 beats.
+* The last beat has no abort flag.
+* The template is PTP, not malformed, and a Follow_Up or a Delay_Resp.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Request field
+     - Value
+   * - ``op``
+     - ``OP_TEMPLATE``
+   * - ``key.mcls``
+     - ``SYNC_TX`` for a Follow_Up, ``DREQ_RX`` for a Delay_Resp
+   * - ``key.domain``, ``key.seq_id``
+     - domainNumber and sequenceId of the template
+   * - ``key.port_id``
+     - sourcePortIdentity for a Follow_Up, requestingPortIdentity for a
+       Delay_Resp
+   * - ``slot``
+     - the template's slot
+   * - all other fields
+     - zero
+
+Otherwise the template is dropped. Its slot, if it had one, is free again in
+the next cycle, and an ``EV_TEMPLATE_DROP`` record is sent together with a
+``CNT_TEMPLATE_DROP`` increment. The record holds ``slot`` (zero when no slot
+was free), ``msg_type``, ``domain``, ``seq_id`` and ``port_id``
+(requestingPortIdentity for a Delay_Resp, sourcePortIdentity otherwise). Its
+other fields are zero. Because an aborted template never reaches the store,
+a resent copy of it can still match.
+
+Jobs and filled frames
+~~~~~~~~~~~~~~~~~~~~~~
+
+A job names a slot and brings the timestamp t. The engine accepts a job in
+every cycle. A job with ``drop`` set frees its slot at once, ahead of any
+queued jobs, and sends nothing. The slot can be chosen by a template whose
+first beat comes in the next cycle. Other jobs wait in a 16-entry queue,
+which cannot overflow because the store holds at most one job per slot.
+
+Each queued job sends the beats of its slot to the merge in job order. The
+data of every beat equals the template's, ``keep`` is all ones on every beat
+but the last, and the last beat carries the template's own ``keep`` and
+``last``. The descriptor, valid with the first beat, is this:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - Follow_Up (``mcls`` = ``SYNC_TX``)
+     - Delay_Resp (``mcls`` = ``DREQ_RX``)
+   * - ``ts_write``
+     - 1
+     - 1
+   * - ``ts``
+     - {t.sec, t.ns zero-extended to 32 bits}
+     - {t.sec, t.ns zero-extended to 32 bits}
+   * - ``delta``
+     - t.frac[31:16], zero-extended to 64 bits
+     - -t.frac[31:16] as a signed 64-bit value
+
+The rewrite pipe applies the descriptor as described in `Rewrite pipe`_.
+
+The first beat of a frame is presented in the third cycle after its job (job
+in cycle j, ``valid`` in cycle j + 3), or in the cycle after the previous
+frame's last beat is taken, whichever is later. From then on ``valid`` stays
+high until the last beat of the last queued frame is taken, so frames leave
+one beat per cycle while the merge is ready. A slot is freed when its last
+beat is read from the buffer, which is no later than the cycle in which that
+beat is taken, so a new template can reuse the slot while the last beats of
+its frame still wait at the merge.
 
 Kalman servo
 ------------
 
-The servo section is written with the servo. Until then the servo is not in
-the design, ``SERVO_STATE*`` read as zero and the servo issues no command.
-The rules below are fixed already:
+The servo turns the measurements of the match store into step, slew and
+increment commands for the master counter. It works while ``CTRL.servo_en``
+is set and the role is slave. In every other cycle it holds all of its state
+at the reset values below, empties its queue, ignores measurements, and
+issues no command, record or count.
 
-* Measurements whose epoch differs from the current local epoch are
-  discarded. A step invalidates the stored slave-to-master difference and the
-  previous t2.
-* The frequency state is absolute. The increment is ``NOMINAL_INCR x (1 -
-  frequency)`` and only the phase state is shifted by applied corrections.
-* The prediction advances the phase by the residual frequency only, that is
-  the frequency error left after the correction already applied to the
-  counter.
-* The stored slave-to-master difference is corrected by every slew applied
-  between its t3 and the new t2 before the half-sum is formed.
-* After ``REJECT_LIMIT`` consecutive gated samples the covariance is reset to
-  its initial value and the next sample is accepted without gating.
+A Delay measurement (t3, t4) only stores the slave-to-master difference. A
+Sync measurement (t1, t2) forms the mean path delay and the offset, runs one
+step of a two-state Kalman filter, and ends with an increment command and
+either a step or a slew. All arithmetic is on integers and is specified
+exactly below. A float64 model can follow the measurement path bit for bit,
+because its values stay below 2^53 in normal operation, and it differs from
+the hardware only by the rounding inside the filter.
+
+Servo notation
+~~~~~~~~~~~~~~
+
+* ``sat_w(x)`` clamps x to [-2^(w-1), 2^(w-1) - 1], and ``satu(x)`` clamps
+  it to [0, 2^63 - 1].
+* ``rnd(x, s)`` is ``floor((x + 2^(s-1)) / 2^s)`` for s >= 1 and x for
+  s = 0. Every product is formed exactly, and every ``rnd`` of a product is
+  passed through ``sat_64`` before it is used.
+* ``floor(x / 2^k)`` is an arithmetic right shift. Sums and differences are
+  exact unless a ``sat`` or ``wrap64`` (modulo 2^64, read as signed) is
+  written.
+* ``sec48(a - b)`` is the difference of two 48-bit seconds fields modulo
+  2^48, read as a signed 48-bit value.
+* ``msb(x)`` is the index of the highest set bit of x > 0, and 0 for x = 0.
+* ``ns`` of a local timestamp is its 30-bit field, ``ns`` of a remote
+  (message) timestamp its 32-bit field, and ``f16`` is bits [31:16] of the
+  fraction of a local timestamp. Remote timestamps have no fraction.
+
+Servo formats
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 14 16 32
+
+   * - Quantity
+     - Symbol
+     - Unit
+     - Range
+   * - Message differences, path delay, offset
+     - d_ms, d_sm, D, z
+     - 2^-16 ns
+     - signed 64-bit
+   * - Interval
+     - tau
+     - 2^-16 ns
+     - [0, 2^52]
+   * - Phase
+     - theta, Z
+     - 2^-32 ns
+     - signed 63-bit (about +-1.07 s)
+   * - Innovation
+     - nu
+     - 2^-32 ns
+     - signed 64-bit
+   * - Frequency, applied frequency
+     - y, u
+     - 2^-64
+     - y signed 57-bit (+-3906 ppm), u signed 54-bit (+-488 ppm)
+   * - Phase variance
+     - P11
+     - 2^-32 ns^2
+     - [0, 2^63 - 1]
+   * - Predicted phase variance, innovation variance
+     - P11m, S
+     - 2^(j-32) ns^2
+     - [0, 2^63 - 1]
+   * - Covariance scale
+     - j
+     - integer
+     - [0, 15]
+   * - Phase-frequency covariance
+     - P12
+     - 2^-56 ns
+     - signed 64-bit
+   * - Frequency variance
+     - P22
+     - 2^-88
+     - [0, 2^63 - 1]
+   * - Slew sum
+     - Sigma
+     - 2^-16 ns
+     - 64-bit, wrapping
+
+A frequency y means that the local oscillator runs fast by the factor
+1 + y, so the servo sets the frequency word to ``NOMINAL_INCR`` x (1 - u),
+with u the frequency it applies. Phase is local time minus master time.
+
+Servo parameters
+~~~~~~~~~~~~~~~~
+
+The parameters are read from ``SERVO_PARAM0`` to ``SERVO_PARAM7`` whenever
+they are used. Unlisted bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 40 32
+
+   * - Register
+     - Name
+     - Meaning and unit
+     - Reset
+   * - 0
+     - R
+     - [31:0] measurement noise variance, 2^-8 ns^2. Zero acts as 1.
+     - 256 (1 ns^2)
+   * - 1
+     - Q_PHASE
+     - [31:0] phase variance added per 2^30 ns of interval, 2^-24 ns^2
+     - 16384 (2^-10 ns^2)
+   * - 2
+     - Q_FREQ
+     - [31:0] frequency variance added per 2^30 ns of interval, 2^-84
+     - 16777216 (2^-60)
+   * - 3
+     - GATE
+     - [15:0] gate factor, 2^-4. A sample is rejected when nu^2 > GATE x S.
+     - 256 (16, four standard deviations)
+   * - 4
+     - STEP_THRESHOLD
+     - [29:0] phase magnitude above which the servo steps, ns
+     - 1000
+   * - 5
+     - DELAY_SHIFT, REJECT_LIMIT
+     - [4:0] shift k of the path-delay average, [15:8] consecutive rejected
+       samples that restart the filter, 0 for never
+     - 0x0804 (k = 4, limit 8)
+   * - 6
+     - P0_PHASE
+     - [31:0] phase variance after the filter is anchored, 2^-8 ns^2
+     - 256 (1 ns^2)
+   * - 7
+     - P0_FREQ
+     - [30:0] frequency variance at a restart, 2^-56
+     - 2^30 (2^-26, about (122 ppm)^2)
+
+Below, R' = max(R, 1) x 2^24, k = DELAY_SHIFT and L = min(``SLEW_SHIFT``,
+24).
+
+Servo state
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Meaning
+   * - theta, y, u
+     - phase, frequency and applied frequency
+   * - P11, P12, P22
+     - covariance
+   * - D, Dvalid
+     - mean path delay and its valid bit
+   * - DSM, Sigma3, DSMvalid
+     - stored slave-to-master difference, the slew sum when it was stored,
+       and its valid bit
+   * - Sigma
+     - sum of every slew offset the servo has issued
+   * - T2, T2valid
+     - previous t2 (seconds, nanoseconds, f16) and its valid bit
+   * - T1
+     - previous t1 (seconds, nanoseconds)
+   * - INIT
+     - the filter has been anchored since the last restart
+   * - REJ
+     - consecutive rejected samples, 8 bits, saturating
+   * - Elast, EXPECT
+     - last local epoch seen, and a servo step is waiting for its epoch
+
+Every state is zero or clear at reset and while the servo is inactive. In
+the first active cycle Elast takes the local epoch (``tod_epoch``).
+
+theta is the estimate of local time minus master time at the t2 of the last
+Sync that was processed, less every correction that the servo issued after
+that Sync. After a slew it holds only what the slew limit and the rounding
+to 2^-16 ns left over, and after a step it is zero. Between two Syncs the
+counter runs at ``NOMINAL_INCR`` x (1 - u), so local time drifts from master
+time only at the residual frequency y - u, and the prediction advances theta
+by (y - u) x tau and nothing else. While y lies within the range of u, u
+equals y and the prediction leaves theta unchanged, while the covariance is
+still propagated over tau.
+
+Measurement queue and epochs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A measurement is taken in every cycle in which the servo works, including
+the first cycle after reset and the first cycle after it becomes active.
+It enters a queue of ``SERVO_QUEUE_DEPTH`` = 4 entries. One that
+arrives while the queue holds 4 entries at the start of the cycle is dropped
+and increments ``CNT_SERVO_MEAS_DROP`` in that cycle. The measurement being
+processed is not in the queue. Measurements are processed one at a time in
+arrival order. A measurement that arrives while the servo is idle starts in
+the second cycle after its arrival, and every command, record and count of
+a measurement is issued no later than ``SERVO_UPDATE_MAX`` = 2048 cycles
+after it started.
+
+When a measurement starts, the servo applies these rules in order:
+
+1. If the local epoch differs from Elast, DSMvalid and T2valid are cleared,
+   INIT is cleared unless EXPECT is set (a software set-time restarts the
+   filter), EXPECT is cleared, and Elast takes the local epoch.
+2. If the epoch of the measurement differs from the local epoch, the
+   measurement is discarded and nothing else changes.
+
+After a step command the servo starts no measurement until the local epoch
+differs from Elast, so that no timestamp from before the step is used. If
+the epoch has not changed ``SERVO_STEP_WAIT`` = 1024 cycles after the
+command (the instance does not drive, or a set-time took the step's place),
+INIT and EXPECT are cleared and processing resumes.
+
+Delay measurement
+~~~~~~~~~~~~~~~~~
+
+With t3 the local and t4 the remote timestamp and ``corr`` the measurement's
+correction (Delay_Req correctionField as sent plus Delay_Resp
+correctionField):
+
+1. ``ds = sec48(t4.sec - t3.sec)``. If ``|ds| >= 2``, DSMvalid is cleared and
+   processing ends.
+2. ``DSM = sat_64((ds x 10^9 + t4.ns - t3.ns) x 2^16 - t3.f16 - corr)``,
+   ``Sigma3 = Sigma``, and DSMvalid is set.
+
+Sync measurement
+~~~~~~~~~~~~~~~~
+
+With t1 the remote and t2 the local timestamp and ``corr`` the measurement's
+correction (Sync plus Follow_Up correctionField), the steps are these, in
+this order:
+
+1. Seconds check. ``ds = sec48(t2.sec - t1.sec)``. If ``|ds| >= 2``, the servo
+   issues a forced step with offset {sec = -ds modulo 2^48, ns = 0, frac = 0}
+   and its record and count (see `Servo commands and records`_), clears INIT,
+   DSMvalid and T2valid, sets EXPECT, and ends processing. It issues no
+   increment or slew, and the remaining second or less is corrected by a
+   later measurement.
+
+2. Master-to-slave difference. The ingress half of delayAsymmetry is applied
+   here, because the egress path already subtracts it from the Delay_Req
+   correctionField::
+
+     X    = (ds x 10^9 + t2.ns - t1.ns) x 2^16 + t2.f16
+     d_ms = sat_64(sat_64(X - corr) - delayAsymmetry)
+
+3. Path delay. When DSMvalid is set, the stored difference is first moved
+   by every slew issued since it was stored::
+
+     dc = sat_64(DSM - wrap64(Sigma - Sigma3))
+     h  = floor((d_ms + dc) / 2)
+     Dn = sat_64(D + sat_64(floor((h - D) / 2^k)))    when Dvalid
+     Dn = h                                           otherwise
+
+   When DSMvalid is clear and Dvalid is set, Dn = D. When both are clear,
+   the measurement is discarded and nothing changes. Note that every Sync
+   with a valid stored difference forms a path-delay sample, so one Delay
+   exchange can serve several Syncs.
+
+4. Offset. ``z = sat_64(d_ms - Dn)`` and ``Z = sat_63(z x 2^16)``.
+
+5. Anchor. When INIT is clear, the filter is anchored on this sample:
+   theta+ = Z, nu = Z, P11 = P0_PHASE x 2^24, P12 = 0, P22 = P0_FREQ x 2^32
+   and REJ = 0, while y keeps its value. INIT is set, and processing
+   continues at step 9 without prediction or gate.
+
+6. Interval and prediction. The interval is measured on local time when
+   T2valid is set, and otherwise on master time (after a step, whose epoch
+   change invalidates T2)::
+
+     (c, p) = (t2, T2) when T2valid, else ({t1.sec, t1.ns, 0}, {T1, 0})
+     dsi    = sec48(c.sec - p.sec)
+     tau    = 0                                        when dsi < 0
+     tau    = 2^52                                     when dsi > 64
+     tau    = clamp((dsi x 10^9 + c.ns - p.ns) x 2^16 + c.f16 - p.f16, 0, 2^52)
+                                                       otherwise
+
+     a     = rnd(tau x P22, 48)
+     P12m  = sat_64(P12 + a)
+     W     = sat_64(P12 + P12m)
+     j     = max(0, msb(tau) + msb(sat_64(|W|)) - 99)
+     b     = rnd(tau x W, 40 + j)
+     P11m  = satu(sat_64(rnd(P11, j) + b) + rnd(tau x Q_PHASE, 38 + j))
+     P22m  = satu(P22 + rnd(tau x Q_FREQ, 42))
+     thm   = sat_63(theta + rnd(sat_64(y - u) x tau, 48))
+
+   In real terms this is P11 + 2 tau P12 + tau^2 P22 + q_phase tau, P12 +
+   tau P22 and P22 + q_freq tau with tau in ns and the q in units per 2^30
+   ns. The covariance scale j is zero unless the predicted phase variance
+   could leave the range of 2^-32 ns^2 units. That happens at long intervals
+   while P22 is large, for example at the first prediction after an anchor
+   at a 1 s interval with the reset ``P0_FREQ``. P11m and S are then counted
+   in units of 2^(j-32) ns^2, so b stays below 2^61.
+
+7. Innovation and gate::
+
+     nu  = Z - thm
+     S   = sat_64(P11m + rnd(R', j))
+     nu2 = rnd(nu x nu, 32 + j)
+     G   = rnd(GATE x S, 4)
+
+   The sample is rejected when nu2 > G (both through ``sat_64``). A rejected
+   sample sets theta = thm, P11 = P11m, P12 = rnd(P12m, j), P22 =
+   rnd(P22m, j), T2 = t2 with T2valid set and T1 = t1, increments REJ, and
+   issues ``EV_SERVO_OUTLIER`` and ``CNT_SERVO_OUTLIER``. With j > 0 it
+   thus keeps the predicted covariance divided by 2^j. When REJECT_LIMIT is
+   non-zero and REJ >= REJECT_LIMIT, INIT is cleared, so the next sample
+   anchors the filter with the initial covariance and is accepted without
+   gate, and the step or slew decision follows from it. A rejected sample
+   changes nothing else and issues no command.
+
+8. Gain and update. With e = msb(S) (S >= 2^(24 - j), so 9 <= e <= 62)::
+
+     rho   = floor(2^124 / (S x 2^(62 - e)))
+     K1    = rnd(P11m x rho, e)
+     K2    = rnd(P12m x rho, 62)
+     theta+ = sat_63(thm + rnd(K1 x nu, 62))
+     y     = sat_57(y + rnd(K2 x nu, e + j - 8))
+     P11   = satu(satu(P11m - rnd(K1 x P11m, 62)) x 2^j)
+     P12   = sat_64(P12m - rnd(K1 x P12m, 62))
+     P22   = satu(P22m - rnd(K2 x P12m, e + j - 8))
+     REJ   = 0
+
+   K1 is P11m / S in units of 2^-62, and K2 is P12m / S in units of
+   2^-(e + 24 + j) per ns. rho is the reciprocal of S normalized to (2^61,
+   2^62].
+
+9. Commit. D = Dn with Dvalid set, T2 = t2 with T2valid set, T1 = t1.
+
+10. Control. ``u = sat_54(y)``, and the servo issues the increment command
+    ``incr = NOMINAL_INCR - rnd(NOMINAL_INCR x u, 64)``. In the same cycle
+    it issues one of these:
+
+    * Step, when ``|theta+| > STEP_THRESHOLD x 2^32``. With v = -theta+, n =
+      floor(v / 2^32), sec = floor(n / 10^9), the offset is {sec modulo
+      2^48, n - sec x 10^9, v - n x 2^32}. theta = 0, DSMvalid and T2valid
+      are cleared, EXPECT is set, and the step record and count are issued.
+    * Slew otherwise, with offset ``c = clamp(rnd(-theta+, 16), -2^(15+L),
+      2^(15+L))`` in 2^-16 ns. theta = theta+ + c x 2^16 and Sigma =
+      wrap64(Sigma + c). A slew is issued after every accepted sample, also
+      when c is zero.
+
+The slew limit keeps the slew step below half the frequency word. A step
+changes Sigma in no way, because it invalidates the stored difference.
+
+Servo commands and records
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Commands are one-cycle pulses on the servo command port. The increment and
+the step or slew of one Sync are issued in the same cycle. The servo never
+issues a set-time.
+
+``EV_SERVO_STEP`` (forced and ordinary steps) and ``EV_SERVO_OUTLIER``
+records carry ``ts_valid`` = 1, ``epoch`` = the measurement's epoch and
+``ts`` = t2. Every other field is zero. Each record is sent in the same cycle
+as its count, ``CNT_SERVO_STEP`` or ``CNT_SERVO_OUTLIER``, and in the cycle
+of the commands when there are commands.
+
+Servo readback
+~~~~~~~~~~~~~~
+
+``SERVO_STATE0`` to ``SERVO_STATE15`` change together, once at the end of
+the processing of each measurement and at a step timeout. When a measurement
+issues commands, the registers change 3 cycles after them. They read zero
+while the servo is inactive and after it becomes active until the first
+measurement has been processed. 64-bit values are split into a low register
+(bits 31:0) and the next register (bits 63:32).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Register
+     - Value
+   * - 0, 1
+     - theta+ of the last accepted or anchoring sample, the phase estimate
+       before its correction, 2^-32 ns
+   * - 2, 3
+     - y, 2^-64
+   * - 4, 5
+     - D, 2^-16 ns
+   * - 6, 7
+     - nu of the last sample that reached step 5 or 7, 2^-32 ns
+   * - 8, 9
+     - P11, 2^-32 ns^2
+   * - 10, 11
+     - P12, 2^-56 ns
+   * - 12, 13
+     - P22, 2^-88
+   * - 14
+     - [0] INIT, [1] Dvalid, [2] DSMvalid, [3] T2valid, [4] EXPECT, [11:8]
+       Elast, [23:16] REJ
+   * - 15
+     - count of accepted and anchoring samples, 32-bit, wrapping
+
+Servo limits
+~~~~~~~~~~~~
+
+The slew correction of the stored difference counts a slew at the moment it
+is issued. It is exact when every slew has finished before the next t2, that
+is when 2^L cycles plus the update time are shorter than the Sync interval,
+and when no slew is issued between a t3 and the processing of its Delay
+measurement. The path-delay sample of a Sync also carries half the drift of
+local time between t3 and t2, about y x (t2 - t3) / 2 before the frequency
+has converged. An offset of more than about 1.07 s is reduced by the forced
+step and then by steps of at most 2^30 ns.
+
+The covariance scale keeps P11m in range at every interval. The Sync
+interval is limited instead by P12m, which saturates when tau x P22 exceeds
+128 ns. Before the frequency has converged, this allows about 8 s with the
+reset ``P0_FREQ`` and 4 s with its largest value. An accepted sample with
+j > 0 differs from exact arithmetic only by the rounding of P11m and S, so a
+float64 model needs j only for the gate and for a rejected sample.
 
 Registers
 ---------
 
-The block has a 4 KiB APB window of 32-bit registers. ``paddr[1:0]`` must be
-zero. An access to an unmapped or unaligned address completes with
-``pslverr`` high, reads zero and changes nothing. Writes to read-only
-registers are ignored without an error. ``pstrb`` selects the bytes written
-in read-write registers. A write takes effect in the cycle after its access
-phase. Read data reflect the state at the access phase.
+The block has a 4 KiB APB window of 32-bit registers. Every access completes
+in its first access cycle. The address is decoded in the setup phase, so
+``paddr`` and ``pwrite`` must hold through the access phase as APB4 requires.
+``paddr[1:0]`` must be zero. An access to an unmapped or unaligned address
+completes with ``pslverr`` high, reads zero and changes nothing. Writes to
+read-only registers are ignored without an error, and write-only registers
+read zero. Bits outside the listed fields read zero and ignore writes.
+``prdata`` is zero outside access phases.
+
+``pstrb`` selects the bytes written in read-write registers and the bytes of
+``STATUS`` that a write clears. A ``TIME_CMD`` write acts only when
+``pstrb[0]`` is set. Any write to ``EVQ_POP`` pops, whatever its ``pstrb``. A
+write takes effect in the cycle after its access phase. Read data reflect the
+state at the access phase.
+
+An access that is in its access phase when ``rst_n`` falls waits with
+``pready`` low. The master holds it as APB4 requires, and it completes in the
+first cycle after reset like any access: a write takes effect on the reset
+state and a read returns reset values.
 
 .. list-table::
    :header-rows: 1
@@ -976,13 +1667,13 @@ phase. Read data reflect the state at the access phase.
    * - 0x180 to 0x19C
      - SERVO_PARAM0 to 7
      - RW
-     - see servo
-     - servo parameters
+     - ``SERVO_PARAM_RESET``
+     - see `Servo parameters`_
    * - 0x1C0 to 0x1FC
      - SERVO_STATE0 to 15
      - RO
      - 0
-     - servo state
+     - see `Servo readback`_
    * - 0x200 + 4i
      - COUNTER i
      - RO
@@ -990,8 +1681,46 @@ phase. Read data reflect the state at the access phase.
      - counter i of the table below, 32-bit, wrapping
 
 A snapshot captures ``tod_*`` of the cycle of the ``TIME_CMD`` access phase.
+``PPS_*`` take the timestamp and valid bit of every ``EV_PPS_IN`` record from
+the time counter, whether or not the event queue keeps the record.
 ``SNAP_*`` and ``PPS_*`` are read as four registers, and the values are held
 until the next snapshot or capture.
+
+Status and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+Each sticky bit of ``STATUS`` is set by the event below and reads as set from
+the cycle after it. Writing one to a sticky bit clears it from the cycle after
+the access phase. When its event occurs in the cycle of that access phase,
+the bit stays set. ``evq_nonempty`` is high while ``EVQ_STATUS`` is non-zero
+and ignores writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Bit
+     - Set by
+   * - handover_err, echo_mismatch, time_lost
+     - the time counter, as described in `Time bus`_
+   * - evq_overflow
+     - a record dropped by the event queue
+   * - store_full
+     - an increment of ``CNT_SYNC_STORE_FULL`` or ``CNT_STORE_FULL_OTHER``
+   * - template_drop
+     - an increment of ``CNT_TEMPLATE_DROP``
+   * - rx_overflow
+     - an increment of ``CNT_RX_OVERFLOW``
+   * - servo_step
+     - an increment of ``CNT_SERVO_STEP``
+   * - servo_outlier
+     - an increment of ``CNT_SERVO_OUTLIER``
+   * - pps_in
+     - an increment of ``CNT_PPS_IN``
+
+``irq`` is high in every cycle in which ``STATUS & IRQ_EN``, as read in that
+cycle, is non-zero. It has no delay of its own, so it falls in the cycle
+after the access phase of the write that clears the last enabled bit.
 
 Counters
 ~~~~~~~~
@@ -1024,7 +1753,9 @@ Counter i lives at 0x200 + 4i, in the order of ``gq_counter_e``:
        ``EVQ_DROP``
 
 Several sources can increment one counter in the same cycle, and every
-increment counts.
+increment counts. An increment made in cycle c is read from cycle c + 3 on,
+two cycles after the sticky bit that it sets. Counters are cleared only by
+reset.
 
 Event records
 ~~~~~~~~~~~~~
@@ -1075,10 +1806,43 @@ the MSB:
      - 22:0
      - zero
 
-Unused fields are zero. Records from one source keep their order. A record
-that finds the queue full is dropped, increments ``CNT_EVQ_DROP`` and sets
-``STATUS.evq_overflow``. A pop of an empty queue is ignored. A pop and a new
-record in one cycle both take effect.
+Unused fields are zero, and the reserved bits read zero whatever a source
+sends.
+
+Event queue
+~~~~~~~~~~~
+
+Six sources feed the queue, in this round-robin order: the time counter, the
+ingress path, the egress path, the match store, the engine and the servo.
+Each source can present one record per cycle and is never stalled. The
+record enters a buffer of ``EVQ_SRC_DEPTH`` = 4 records that belongs to its
+source. In every cycle one record moves from the buffers into the queue,
+taken from the next source after the one that moved last that has a record
+waiting. A record presented in cycle c therefore moves in cycle c + 1 when no
+other source waits, and from cycle c + 2 on it is counted in ``EVQ_STATUS``
+and, in an empty queue, shown in ``EVQ_DATA*``.
+
+A record is dropped in two cases:
+
+* It is presented while its source's buffer holds 4 records at the start of
+  the cycle.
+* It moves in a cycle in which the queue is full (``EVQ_STATUS`` reads 64)
+  and no pop acts. A pop in the same cycle makes room, and the record is
+  kept.
+
+Every dropped record increments ``CNT_EVQ_DROP`` once and sets
+``STATUS.evq_overflow``. A source alone that presents a record in every cycle
+never fills its buffer. Records that several sources present together in a
+long burst can fill a buffer before the queue is full, because the queue
+takes one record per cycle. From 32 cycles after the last record is
+presented, the records presented equal the records popped plus
+``EVQ_STATUS`` plus ``CNT_EVQ_DROP``.
+
+Records from one source keep their order. Records from different sources
+are ordered by the cycle in which they move. A write to ``EVQ_POP`` removes
+the head record, and the next access already reads the new head. A pop of
+an empty queue is ignored. A pop and a record moving in one cycle both take
+effect.
 
 Where requests meet
 -------------------
@@ -1094,8 +1858,8 @@ Where requests meet
    * - Several increments of one counter in one cycle
      - All count.
    * - Records from several sources in one cycle
-     - All are written unless the queue fills. The order between sources is
-       free.
+     - All are written unless the queue or a source's buffer fills (see
+       `Event queue`_). The order between sources is free.
    * - Match requests from several sources in one cycle
      - Executed one per cycle in round-robin order, each seeing the
        results of the earlier ones.

@@ -36,6 +36,19 @@ run_one() {
   local escaped
   escaped=$(printf '%s' "$new" | sed 's/[&/\]/\\&/g')
   sed -i "${line}s/.*/$escaped/" "$copy/$file"
+  # Prove a row listed as equivalent instead of running its test
+  local proof
+  proof=$(grep -E "^$id " "$root/dv/mutants/equivalent.txt" 2>/dev/null)
+  if [[ -n $proof ]]; then
+    # shellcheck disable=SC2086
+    if bash "$root/dv/mutants/equiv.sh" $(cut -d' ' -f2- <<< "$proof" | sed "s|^\([^ ]*\)|\1 $root $copy|") \
+        > "$copy/equiv.txt" 2>&1; then
+      echo "$id EQUIVALENT $file:$line (proved, $(cut -d' ' -f2 <<< "$proof"))"
+    else
+      echo "$id SURVIVED $file:$line (equivalence not proved)"
+    fi
+    return
+  fi
   local harness
   harness=$(awk -v t="$test" '$2 == t {print $1; exit}' "$root"/dv/tests/*_tests.txt)
   if [[ -z $harness ]]; then
@@ -68,10 +81,10 @@ grep '^M' "$table" | while IFS=$'\t' read -r id unit file line kind old new test
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test"
 done | xargs -0 -n 8 -P "$parallel" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
 
-killed=$(grep -c ' KILLED ' "$work/results.txt" || true)
+killed=$(grep -cE ' (KILLED|EQUIVALENT) ' "$work/results.txt" || true)
 bad=0
 while read -r id verdict _; do
-  [[ $verdict == KILLED ]] && continue
+  [[ $verdict == KILLED || $verdict == EQUIVALENT ]] && continue
   if [[ -f $waived ]] && grep -qE "^$id " "$waived"; then
     echo "$id $verdict is waived: $(grep -E "^$id " "$waived" | cut -d' ' -f2-)"
     continue

@@ -1,0 +1,140 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through the plan
+and reported the faults that they could show. A second review of the plan
+added six cases (R2-1 to R2-6). Each finding changed the plan or the
+specification before the RTL was written, and each names the tests that
+cover it. Every test named here runs in ``make test``, and the synthesis run
+is ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - ``rx_out`` stalls while a Sync's start beat waits on ``rx_in``. A
+       timestamp taken at the handshake is late by the stall, 33 times the
+       50 ps budget for a one-cycle stall.
+     - high
+     - ``rx_in`` is never stalled. The timestamp is taken at arrival, and a
+       64-beat output buffer absorbs stalls. Overflow cuts the frame, marks it
+       bad and counts it.
+     - ``acc_nominal`` and ``acc_offset`` (random ``rx_out`` backpressure),
+       ``frm_rx_overflow``
+   * - DR-2
+     - Delay_Req over untagged IPv6 with a gap after the checksum beat. A
+       shared stall at the output keeps the correctionField beat out, and
+       the port hangs.
+     - high
+     - Elastic rewrite pipe of ``D_TX`` stages. A frame with a gap is held at
+       the output while its later beats keep entering.
+     - ``frm_tx_gaps`` with its cycle watchdog, and the fixed-latency check
+       on gap-free frames in every frame test
+   * - DR-3
+     - A frame with a bad FCS is forwarded unmarked, and a reset in mid-frame
+       leaves an open frame that the next beats complete downstream.
+     - high
+     - Error flag on the last beat end to end. Inputs resync at a frame
+       boundary after reset and outputs mark their first frame bad.
+     - ``frm_errors``, ``frm_reset_rx``, ``frm_reset_tx``
+   * - DR-4
+     - The driver is reset, drive is re-enabled, and its master counter is
+       seeded from invalid local time. The first load sets every counter to
+       the reset value.
+     - high
+     - Drive needs valid local time or a set-time, otherwise a sticky
+       handover error.
+     - ``sys_driver_reset``, ``sys_handover``
+   * - DR-5
+     - After a step, a path-delay sample mixes times from both sides of it,
+       and the servo steps again in the wrong direction.
+     - high
+     - Step epoch on every load and every timestamp. The servo discards
+       older epochs and invalidates the stored slave-to-master difference and
+       the previous t2 at each step.
+     - ``lock_pos_1s``, ``lock_neg_1s``, ``lock_pos_10us``,
+       ``lock_neg_10us``, ``servo_step_threshold``, ``servo_epoch``
+   * - DR-6
+     - The egress sum had no lane term, so about 40% of egress timestamps
+       were off by up to 667 ps.
+     - high
+     - ``tx_ts`` carries a lane and a PCS correction, and one capture module
+       serves both paths.
+     - ``acc_nominal``, ``acc_offset``
+   * - DR-7
+     - The frequency state was reset after each correction, so frequency was
+       never disciplined.
+     - medium
+     - Absolute frequency state. Only the phase state is shifted by applied
+       corrections.
+     - ``servo_freq_pos100``, ``servo_freq_neg100``, ``lock_pos_1s``,
+       ``lock_neg_1s``
+   * - DR-8
+     - A 40-bit fraction add in one cycle and a 48-bit seconds add of a step
+       miss 600 MHz at the slow corner.
+     - medium
+     - Field-split counter with registered carries, and the seconds of a step
+       added in two halves.
+     - ``tod_step_rollover``, ``tod_step``, ``sys_random``, and ``make
+       synth`` (time counter adders meet the slow corner)
+   * - DR-9
+     - Back-to-back minimum-size Syncs overflow the event queue, so the Sync
+       invariant cannot be checked from events.
+     - medium
+     - Every Sync outcome has its own counter. The event queue is a log with
+       a drop counter.
+     - ``frm_b2b_sync6`` (invariant checked from the counters and the log)
+   * - R2-1
+     - The servo is locked with a narrow gate when the parent time jumps by
+       5 us. Every later sample is gated, and only covariance growth reopens
+       the gate after hours.
+     - high
+     - After ``REJECT_LIMIT`` consecutive gated samples the filter reloads its
+       initial covariance and takes the next sample without the gate.
+     - ``servo_lockout``
+   * - R2-2
+     - During a slew, several Syncs reuse one stored slave-to-master
+       difference taken before the slew, so the path delay is pulled away and
+       a correct clock is slewed back.
+     - high
+     - The stored difference is corrected by the slew applied between its t3
+       and the new t2.
+     - ``servo_many_syncs``
+   * - R2-3
+     - The driver stops during a slew, and every receiver flywheels at the
+       slewed increment until another instance drives.
+     - medium
+     - The bus word carries the frequency word without the slew, and
+       receivers flywheel on it.
+     - ``sys_slew_loss``
+   * - R2-4
+     - Prediction advanced the phase by the whole frequency estimate although
+       the counter already runs corrected, so the frequency settles at half
+       the oscillator offset.
+     - medium
+     - The applied correction is a control input of the prediction, so the
+       phase advances by the residual frequency only.
+     - ``servo_long_interval`` (62.5 ms Sync interval), ``servo_freq_pos10``
+   * - R2-5
+     - A Sync sent while local time is invalid gets a Follow_Up that carries
+       the counter's reset value.
+     - medium
+     - The egress timestamp carries a valid bit. An insert without valid time
+       yields one timeout event and never a Follow_Up, and a Delay_Req
+       without valid time inserts nothing.
+     - ``frm_invalid_time``, ``match_no_valid_time``
+   * - R2-6
+     - An aborted template still completes a match and sends a truncated
+       Follow_Up, and an aborted Sync still inserts its timestamp.
+     - medium
+     - Template, ``SYNC_TX`` and ``DREQ_TX`` requests are issued only after a
+       last beat without the error flag. An aborted template frees its slot
+       with a template-drop event.
+     - ``frm_errors``
