@@ -4,6 +4,7 @@ rtl/regs/gq_regs_chk.sv
 rtl/regs/gq_regs_evq_chk.sv
 rtl/regs/gq_regs_bind.sv
 rtl/tod/gq_tod_chk.sv
+rtl/tod/gq_tod_master_chk.sv
 rtl/tod/gq_tod_bind.sv
 rtl/match/gq_match_chk.sv
 rtl/match/gq_match_bind.sv

@@ -18,3 +18,14 @@ bind gq_tod gq_tod_chk u_chk (
     .evt_count  (evt.count),
     .pps_out    (pps_out)
 );
+
+bind gq_tod_master gq_tod_master_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .word_load     (word_load),
+    .word_new_epoch(word_new_epoch),
+    .word_value    (word_value),
+    .word_base     (word_base),
+    .word_step     (word_step),
+    .master_tod    (master_tod)
+);
