@@ -345,16 +345,20 @@ package gq_match_unit_pkg;
 
   // One store entry of the reference model
   class gq_match_entry;
-    gq_key_t               key;
-    bit                    is_tpl;
-    logic    [EPOCH_W-1:0] epoch;
-    gq_ts_t                ts;
-    logic    [       63:0] corr;
-    logic    [        3:0] slot;
-    longint                alloc;
-    longint                written;
-    longint                flush_due;
-    bit                    late_reported;
+    gq_key_t                   key;
+    bit                        is_tpl;
+    logic        [EPOCH_W-1:0] epoch;
+    gq_ts_t                    ts;
+    logic        [       63:0] corr;
+    logic        [        3:0] slot;
+    longint                    alloc;
+    longint                    written;
+    longint                    flush_due;
+    longint                    flush_from;
+    int unsigned               flush_ahead;
+    longint                    age_from;
+    int unsigned               age_ahead;
+    bit                        late_reported;
   endclass
 
   // Sequential reference model of the outcome table
@@ -420,6 +424,8 @@ package gq_match_unit_pkg;
             e.alloc = issue;
             e.written = issue;
             e.flush_due = -1;
+            e.flush_from = -1;
+            e.age_from = longint'(1) << 60;
             entries[name] = e;
             digest ^= entry_hash(e);
           end
@@ -449,6 +455,8 @@ package gq_match_unit_pkg;
             e.alloc = issue;
             e.written = issue;
             e.flush_due = -1;
+            e.flush_from = -1;
+            e.age_from = longint'(1) << 60;
             entries[name] = e;
             digest ^= entry_hash(e);
           end
@@ -565,6 +573,23 @@ package gq_match_unit_pkg;
       return h;
     endfunction
 
+    // Count an age-out request issued in cycle j ahead of every entry that
+    // waits for its own since j or earlier
+    function void count_age(longint j, bit seen);
+      if (seen) begin
+        age_issues.push_back(j);
+        if (age_issues.size() > 256) void'(age_issues.pop_front());
+      end else begin
+        silent_issues.push_back(j);
+        if (silent_issues.size() > 256) void'(silent_issues.pop_front());
+      end
+      foreach (model.entries[n]) begin
+        gq_match_entry e = model.entries[n];
+        if (j >= e.age_from) e.age_ahead++;
+        if (e.flush_from >= 0 && j >= e.flush_from) e.flush_ahead++;
+      end
+    endfunction
+
     // Print every note of a traced issue cycle
     static bit show_notes = 1'b0;
 
@@ -580,9 +605,17 @@ package gq_match_unit_pkg;
     // allocation and write cycles too, because the age and flush checks use them
     function string signature();
       longint times = 0;
-      foreach (model.entries[n]) times = times * 31 + model.entries[n].alloc * 7 + model.entries[n].written;
-      return $sformatf("%0d/%0d/%0d/%0d/%0h/%0h", consumed[0], consumed[1], consumed[2], last,
-                       model.digest, times);
+      foreach (model.entries[n])
+      times = times * 31 + model.entries[n].alloc * 7 + model.entries[n].written;
+      return $sformatf(
+          "%0d/%0d/%0d/%0d/%0h/%0h",
+          consumed[0],
+          consumed[1],
+          consumed[2],
+          last,
+          model.digest,
+          times
+      );
     endfunction
 
     function void clear();
@@ -622,6 +655,7 @@ package gq_match_unit_pkg;
     longint          role_cycle        [             $];
     gq_role_e        role_value        [             $];
     longint          cfg_cycle         [             $];
+    bit              cfg_role          [             $];
     int unsigned     age_tick;
     int unsigned     age_limit;
     gq_match_expect  expects           [             $];
@@ -630,6 +664,7 @@ package gq_match_unit_pkg;
     longint unsigned forks;
     gq_outcome_t     out_log[longint];
     bit              keep_log;
+    int              out_fd;
 
     // Statistics of the outputs
     longint unsigned obs_count         [         CNT_N];
@@ -645,6 +680,7 @@ package gq_match_unit_pkg;
 
     function new();
       gq_match_hyp h = new();
+      string out_name;
       hyps.push_back(h);
       quiet_lo  = -1000;
       quiet_hi  = -1000;
@@ -655,6 +691,10 @@ package gq_match_unit_pkg;
       trace_to   = -1;
       void'($value$plusargs("TRACE_FROM=%d", trace_from));
       void'($value$plusargs("TRACE_TO=%d", trace_to));
+
+      // Write every output cycle to a file for comparing two designs
+      out_fd = 0;
+      if ($value$plusargs("OUT_LOG=%s", out_name)) out_fd = $fopen(out_name, "w");
     endfunction
 
     function gq_match_hyp best();
@@ -684,16 +724,24 @@ package gq_match_unit_pkg;
       if (age_tick != cfg.age_tick || age_limit != cfg.age_limit) changed = 1'b1;
       if (changed && c > 1) begin
         cfg_cycle.push_back(c);
-        if (cfg_cycle.size() > 64) void'(cfg_cycle.pop_front());
+        cfg_role.push_back(role_cycle[$] == c);
+        if (cfg_cycle.size() > 64) begin
+          void'(cfg_cycle.pop_front());
+          void'(cfg_role.pop_front());
+        end
       end
       age_tick  = cfg.age_tick;
       age_limit = cfg.age_limit;
     endfunction
 
-    // A change of the role or the age settings voids the age-out request of j
+    // A change of the role or the age settings between the choice and the
+    // issue voids the age-out request of j, and a flush still in flight
+    // during a role change may see the new role, which can own its entry
     function bit cfg_changed(longint j);
-      foreach (cfg_cycle[i])
-      if (cfg_cycle[i] >= j - STALE_REQUESTS && cfg_cycle[i] <= j) return 1'b1;
+      foreach (cfg_cycle[i]) begin
+        if (cfg_cycle[i] >= j - STALE_REQUESTS && cfg_cycle[i] <= j) return 1'b1;
+        if (cfg_role[i] && cfg_cycle[i] > j && cfg_cycle[i] <= j + OUTCOME_LAT) return 1'b1;
+      end
       return 1'b0;
     endfunction
 
@@ -906,6 +954,10 @@ package gq_match_unit_pkg;
       due_before = h.model.entries.exists(name) &&
           choosable(h.model.entries[name], j + STALE_REQUESTS);
       unused = h.model.execute(q.req, j, 1'b1);
+      if (h.model.entries.exists(name) && h.model.entries[name].written == j) begin
+        h.model.entries[name].age_from  = age_first(h.model.entries[name]) - STALE_REQUESTS;
+        h.model.entries[name].age_ahead = 0;
+      end
 
       // An entry freed, or renewed while its class is owned, leaves a stale
       // age-out. A renewal does not stop a flush.
@@ -949,18 +1001,33 @@ package gq_match_unit_pkg;
       e = h.model.entries[name];
       by_age = age_eligible(e, j);
       by_flush = flush_eligible(e, j);
-      if (!by_age && !by_flush)
-        h.note($sformatf(
-               "cycle %0d: %s aged out or flushed too early or under a role that owns it (allocated at issue %0d, written at issue %0d, %s since cycle %0d)",
-               j + OUTCOME_LAT,
-               name,
-               e.alloc,
-               e.written,
-               role.name(),
-               role_since(
-                   j - 1
-               )
-               ));
+      if (!by_age && !by_flush) begin
+        if (role_owns(role, e.key.mcls))
+          h.note($sformatf(
+                 "cycle %0d: %s aged out too early or flushed under %s, which owns it (written at issue %0d)",
+                 j + OUTCOME_LAT,
+                 name,
+                 role.name(),
+                 e.written
+                 ));
+        else if (j < e.alloc + FLUSH_AFTER_ALLOC)
+          h.note($sformatf(
+                 "cycle %0d: %s flushed before cycle i + 13 of its allocation (issue i = %0d)",
+                 j + OUTCOME_LAT,
+                 name,
+                 e.alloc
+                 ));
+        else
+          h.note($sformatf(
+                 "cycle %0d: %s flushed before cycle r + 9 of the role change to %s (r = %0d)",
+                 j + OUTCOME_LAT,
+                 name,
+                 role.name(),
+                 role_since(
+                     j - 1
+                 )
+                 ));
+      end
       if (!age_ok)
         h.note($sformatf(
                "cycle %0d: age-out issued in cycle %0d while source %0d waited ahead of it",
@@ -983,8 +1050,7 @@ package gq_match_unit_pkg;
                ));
       if (by_flush && !by_age) h.flushes++;
       else h.ageouts++;
-      h.age_issues.push_back(j);
-      if (h.age_issues.size() > 256) void'(h.age_issues.pop_front());
+      h.count_age(j, 1'b1);
       h.recent_due_free = j;
     endfunction
 
@@ -1074,10 +1140,10 @@ package gq_match_unit_pkg;
             alt.last = SRC_AGE;
             alt.silent_slots++;
             alt.issued[SRC_AGE]++;
-            alt.silent_issues.push_back(j);
+            alt.count_age(j, 1'b0);
             out.push_back(alt);
           end else begin
-            h.silent_issues.push_back(j);
+            h.count_age(j, 1'b0);
           end
         end
         out.push_back(h);
@@ -1116,8 +1182,7 @@ package gq_match_unit_pkg;
         alt.last = SRC_AGE;
         alt.silent_slots++;
         alt.issued[SRC_AGE]++;
-        alt.silent_issues.push_back(j);
-        if (alt.silent_issues.size() > 256) void'(alt.silent_issues.pop_front());
+        alt.count_age(j, 1'b0);
         out.push_back(alt);
         found++;
       end
@@ -1177,6 +1242,8 @@ package gq_match_unit_pkg;
       int unsigned low;
 
       if (j < 1 || j == quiet_lo) return;
+      if (out_fd != 0 && !is_silent(obs))
+        $fdisplay(out_fd, "%0d%s", j + OUTCOME_LAT, outcome_text(obs));
       check_expects(j + OUTCOME_LAT, obs);
       if (j > quiet_lo && j <= quiet_hi) begin
         gq_report::check(
@@ -1237,12 +1304,15 @@ package gq_match_unit_pkg;
     // only where the stale rule allows one in that slot.
     function void check_deadlines(gq_match_hyp h, longint j);
       gq_role_e role = role_at(j - 1);
-      longint since = role_since(j - 1);
+      longint   since = role_since(j - 1);
       foreach (h.model.entries[n]) begin
         gq_match_entry e = h.model.entries[n];
         longint from;
+
+        // Restart the count of age-outs ahead when the flush rule changes
         if (role_owns(role, e.key.mcls)) begin
           e.flush_due = -1;
+          from = -1;
         end else if (e.alloc + FLUSH_AFTER_ALLOC <= since + FLUSH_AFTER_ROLE) begin
           e.flush_due = since + FLUSH_AFTER_ROLE;
           from = since;
@@ -1250,36 +1320,33 @@ package gq_match_unit_pkg;
           e.flush_due = e.alloc + LATE_FLUSH;
           from = e.alloc;
         end
+        if (from != e.flush_from) begin
+          e.flush_from  = from;
+          e.flush_ahead = (from < 0) ? 0 : ages_since(h, from);
+        end
         if (e.late_reported) continue;
-        if (e.flush_due >= 0 && j > e.flush_due + AGE_WAIT + AGE_TURN * ages_since(h, from)) begin
+        if (e.flush_due >= 0 && j > e.flush_due + AGE_WAIT + AGE_TURN * e.flush_ahead) begin
           h.note($sformatf(
                  "issue cycle %0d: %s not flushed by its deadline (due %0d, %0d age-outs ahead)",
                  j,
                  n,
                  e.flush_due,
-                 ages_since(
-                     h, from
-                 )
+                 e.flush_ahead
                  ));
           e.late_reported = 1'b1;
         end
-        if (age_enabled()) begin
-          from = age_first(e) - STALE_REQUESTS;
-          if (j > age_last(e) + AGE_WAIT + AGE_TURN * ages_since(h, from)) begin
-            h.note($sformatf(
-                   "issue cycle %0d: %s not aged out by its deadline (written at issue %0d, due %0d, %0d age-outs ahead)",
-                   j,
-                   n,
-                   e.written,
-                   age_last(
-                       e
-                   ),
-                   ages_since(
-                       h, from
-                   )
-                   ));
-            e.late_reported = 1'b1;
-          end
+        if (age_enabled() && j > age_last(e) + AGE_WAIT + AGE_TURN * e.age_ahead) begin
+          h.note($sformatf(
+                 "issue cycle %0d: %s not aged out by its deadline (written at issue %0d, due %0d, %0d age-outs ahead)",
+                 j,
+                 n,
+                 e.written,
+                 age_last(
+                     e
+                 ),
+                 e.age_ahead
+                 ));
+          e.late_reported = 1'b1;
         end
       end
     endfunction
@@ -1708,7 +1775,8 @@ package gq_match_unit_pkg;
 
     // Change the age settings of an empty store only
     task set_age(int unsigned tick, int unsigned limit);
-      gq_report::check(sb.idle(), "stimulus fault: age settings changed while the store holds entries");
+      gq_report::check(sb.idle(),
+                       "stimulus fault: age settings changed while the store holds entries");
       env.cfg.age_tick  = tick;
       env.cfg.age_limit = 8'(limit);
     endtask
@@ -1729,12 +1797,14 @@ package gq_match_unit_pkg;
         "match_flush_slots": t_flush_slots();
         "match_fifo_bound": t_fifo_bound();
         "match_stale_flush": t_stale_flush();
+        "match_role_flush": t_role_flush();
         "match_rand_master": t_rand("master", 30000);
         "match_rand_slave": t_rand("slave", 30000);
         "match_rand_roles": t_rand("roles", 40000);
         "match_rand_full": t_rand("full", 30000);
         "match_rand_age": t_rand("age", 30000);
         "match_rand_reset": t_rand("reset", 30000);
+        "match_rand_flush": t_rand("flush", 30000);
         default: gq_report::error({"unknown test ", test});
       endcase
       env.drain(test);
@@ -2541,9 +2611,9 @@ package gq_match_unit_pkg;
           ));
       for (int i = 0; i < n; i++) begin
         longint due = r + 9 + AGE_WAIT + AGE_TURN * i;
-        gq_report::check(sb.nth_age_outcome(r, i) > 0 && sb.nth_age_outcome(r, i) <= due,
-                         $sformatf("flush outcome %0d in cycle %0d, due by %0d", i,
-                                   sb.nth_age_outcome(r, i), due));
+        gq_report::check(
+            sb.nth_age_outcome(r, i) > 0 && sb.nth_age_outcome(r, i) <= due, $sformatf(
+            "flush outcome %0d in cycle %0d, due by %0d", i, sb.nth_age_outcome(r, i), due));
       end
 
       // Slave classes stay, a master class written now is flushed
@@ -2556,8 +2626,9 @@ package gq_match_unit_pkg;
       k = env.key(CLS_SYNC_TX, 0, 0, 16'd750);
       a = env.insert(k);
       send1(SRC_TX, a, p);
-      sb.expect_at(p + 1 + FLUSH_AFTER_ALLOC + OUTCOME_LAT, p + 1 + LATE_FLUSH + AGE_WAIT + OUTCOME_LAT,
-                   x_ts_event(EV_TIMEOUT, k, 1'b1, a.epoch, a.ts, CNT_SYNC_TIMEOUT),
+      sb.expect_at(p + 1 + FLUSH_AFTER_ALLOC + OUTCOME_LAT,
+                   p + 1 + LATE_FLUSH + AGE_WAIT + OUTCOME_LAT, x_ts_event(
+                   EV_TIMEOUT, k, 1'b1, a.epoch, a.ts, CNT_SYNC_TIMEOUT),
                    "SYNC_TX written under slave is flushed");
       idle(LATE_FLUSH + 20);
       gq_report::check(sb.best().model.entries.num() == 8, $sformatf(
@@ -2579,13 +2650,13 @@ package gq_match_unit_pkg;
       env.cfg.role = ROLE_SLAVE;
       idle(20);
       for (int d = -3; d <= 9; d++) begin
-        gq_key_t kd = env.key(CLS_DREQ_TX, d & 1, 0, 16'(16'd780 + d));
-        gq_key_t ks = env.key(CLS_SYNC_RX, 0, d & 1, 16'(16'd790 + d));
+        gq_key_t  kd = env.key(CLS_DREQ_TX, d & 1, 0, 16'(16'd780 + d));
+        gq_key_t  ks = env.key(CLS_SYNC_RX, 0, d & 1, 16'(16'd790 + d));
         gq_mreq_t ad = env.insert(kd);
         gq_mreq_t as = env.insert(ks);
-        longint i;
-        longint lo;
-        longint hi;
+        longint   i;
+        longint   lo;
+        longint   hi;
         for (int c = -12; c <= 10; c++) begin
           if (c == -d - 1) env.present((d & 1) ? SRC_RX : SRC_TX, (d & 1) ? as : ad);
           if (c == 0) env.cfg.role = ROLE_MASTER;
@@ -2633,14 +2704,28 @@ package gq_match_unit_pkg;
       idle(100);
       gq_report::check(sb.first_age_outcome(r) == r + 9, $sformatf(
                        "first flush outcome in cycle %0d, role changed to passive in cycle %0d",
-                       sb.first_age_outcome(r), r));
+                       sb.first_age_outcome(
+                           r
+                       ),
+                       r
+                       ));
       gq_report::check(!sb.out_log.exists(p + 8), $sformatf(
                        "flush outcome in cycle %0d, one cycle before the first flush after the change to disabled in cycle %0d:%s",
-                       p + 8, p, sb.out_log.exists(p + 8) ? outcome_text(sb.out_log[p + 8]) : ""));
+                       p + 8,
+                       p,
+                       sb.out_log.exists(
+                           p + 8
+                       ) ? outcome_text(
+                           sb.out_log[p+8]
+                       ) : ""
+                       ));
       gq_report::check(sb.out_log.exists(p + 9), $sformatf(
                        "no flush outcome in cycle %0d, the first after the change to disabled in cycle %0d",
-                       p + 9, p));
-      gq_report::check(sb.best().model.entries.num() == 0, "entries left after the flush to disabled");
+                       p + 9,
+                       p
+                       ));
+      gq_report::check(sb.best().model.entries.num() == 0,
+                       "entries left after the flush to disabled");
       sb.keep_log = 1'b0;
       sb.out_log.delete();
       env.cfg.role = ROLE_PASSIVE;
@@ -2827,18 +2912,24 @@ package gq_match_unit_pkg;
       idle(20);
     endtask
 
-    // A flush takes one issue slot and no other slot goes unused
+    // A flush takes one issue slot, and no other slot goes unused except the
+    // allocation and age-out requests chosen for the flushed entry before the
+    // flush freed it, which issue within six slots after the flush
     task t_flush_slots();
       longint p;
       longint last_src;
+      longint flush;
       int unsigned silent;
+      int unsigned stale;
       int unsigned visible;
       gq_event_e kind;
+      gq_key_t k;
       start(ROLE_MASTER);
       sb.keep_log = 1'b1;
       for (int round = 0; round < 6; round++) begin
         // An entry of a class that master does not own, then two full queues
-        env.present(SRC_RX, env.insert(env.key(CLS_SYNC_RX, 0, round & 1, 16'(16'h900 + round))));
+        k = env.key(CLS_SYNC_RX, 0, round & 1, 16'(16'h900 + round));
+        env.present(SRC_RX, env.insert(k));
         env.present(SRC_TX, env.insert(env.key(CLS_SYNC_TX, 1, 0, 16'(16'h910 + round)), 1'b0));
         env.step();
         p = env.cyc;
@@ -2849,27 +2940,39 @@ package gq_match_unit_pkg;
         end
         idle(60);
 
-        // Count unused slots up to the last source outcome
+        // Find the flush and the last source outcome
         last_src = p;
+        flush = -1;
         for (longint c = p + 8; c < p + 60; c++) begin
           if (!sb.out_log.exists(c)) continue;
           kind = sb.out_log[c].rec.kind;
           if (sb.out_log[c].count[CNT_ORPHAN] || (sb.out_log[c].evt_valid && kind == EV_TIMEOUT && !sb.out_log[c].rec.ts_valid))
             last_src = c;
+          if (sb.out_log[c].evt_valid && kind == EV_TIMEOUT && sb.out_log[c].rec.ts_valid &&
+              event_key(
+                  sb.out_log[c].rec
+              ) == k)
+            flush = c;
         end
+
+        // Count unused slots up to the last source outcome
         silent  = 0;
+        stale   = 0;
         visible = 0;
         for (longint c = p + 8; c <= last_src; c++) begin
           if (sb.out_log.exists(c)) visible++;
+          else if (flush >= 0 && c > flush && c <= flush + STALE_REQUESTS) stale++;
           else silent++;
         end
-        gq_report::check(visible >= 17 && silent == 1, $sformatf(
-                         "round %0d: %0d outcomes and %0d empty cycles in cycles %0d..%0d, expected one empty cycle (the allocation)",
+        gq_report::check(flush >= 0 && visible >= 17 && silent == 1, $sformatf(
+                         "round %0d: %0d outcomes, flush in cycle %0d, %0d empty cycles in cycles %0d..%0d besides %0d right after the flush, expected one (the allocation)",
                          round,
                          visible,
+                         flush,
                          silent,
                          p + 8,
-                         last_src
+                         last_src,
+                         stale
                          ));
         idle(20);
       end
@@ -2954,6 +3057,41 @@ package gq_match_unit_pkg;
                                ));
             end
           end
+        end
+      end
+    endtask
+
+    // Change the role while flushes of one class stream out with sources
+    // waiting, to a role that owns that class and nothing else in the store.
+    // Age-out requests issued before the change still act, and nothing is
+    // flushable after it.
+    task t_role_flush();
+      int unsigned seq = 0;
+      start(ROLE_MASTER);
+      for (int dir = 0; dir < 2; dir++) begin
+        for (int phase = 0; phase < 12; phase++) begin
+          gq_role_e   stream_role = dir ? ROLE_SLAVE : ROLE_MASTER;
+          gq_role_e   keep_role = dir ? ROLE_MASTER : ROLE_SLAVE;
+          gq_mclass_e cls = dir ? CLS_DREQ_RX : CLS_SYNC_RX;
+          env.cfg.role = stream_role;
+          idle(20);
+
+          // Stream, change the role, and keep the traffic going
+          for (int i = 0; i < 60 + phase; i++) begin
+            if (i == 40 + phase) env.cfg.role = keep_role;
+            if (env.can_present(SRC_RX))
+              env.present(SRC_RX, env.insert(env.key(cls, i & 1, phase & 1, 16'(seq++))));
+            if (env.can_present(SRC_TX))
+              env.present(SRC_TX, env.insert(env.key(CLS_SYNC_TX, 1, i & 1, 16'(seq++)), 1'b0));
+            env.step();
+          end
+          idle(40);
+
+          // Flush what the new role kept, with nothing waiting
+          env.cfg.role = ROLE_PASSIVE;
+          idle(20 + 4 * sb.best().model.entries.num());
+          gq_report::check(sb.best().model.entries.num() == 0, $sformatf(
+                           "direction %0d phase %0d: entries left after the flush", dir, phase));
         end
       end
     endtask
@@ -3062,6 +3200,7 @@ package gq_match_unit_pkg;
       case (kind)
         "slave": prof = slave_profile();
         "roles": prof = role_profile();
+        "flush": prof = role_profile();
         "full":  prof = full_profile();
         default: prof = master_profile();
       endcase
@@ -3071,7 +3210,7 @@ package gq_match_unit_pkg;
         prof.rate = '{35, 35, 30};
         prof.reuse = 25;
       end
-      start((kind == "slave") ? ROLE_SLAVE : ROLE_MASTER);
+      start((kind == "slave" || kind == "flush") ? ROLE_SLAVE : ROLE_MASTER);
       next_change = env.cyc + 300 + rnd_below(700);
       next_reset  = env.cyc + 1000 + rnd_below(2000);
       for (int unsigned i = 0; i < cycles; i++) begin
@@ -3118,6 +3257,14 @@ package gq_match_unit_pkg;
           require(CNT_TIMEOUT_OTHER);
           require(CNT_ORPHAN_TEMPLATE);
           require(CNT_SYNC_FOLLOW_UP);
+        end
+        "flush": begin
+          require(CNT_MATCH_SYNC_RX);
+          require(CNT_MATCH_DELAY_TX);
+          require(CNT_ORPHAN_TEMPLATE);
+          require(CNT_SYNC_TIMEOUT);
+          require(CNT_TIMEOUT_OTHER);
+          require(CNT_TEMPLATE_DUP);
         end
         "roles": begin
           require(CNT_SYNC_FOLLOW_UP);
