@@ -1431,7 +1431,8 @@ interval is limited instead by P12m, which saturates when tau x P22 exceeds
 128 ns. Before the frequency has converged, this allows about 8 s with the
 reset ``P0_FREQ`` and 4 s with its largest value. An accepted sample with
 j > 0 differs from exact arithmetic only by the rounding of P11m and S, so a
-float64 model needs j only for the gate and for a rejected sample.
+float64 model needs j only for the ranges of the values counted in units of
+2^(j-32) ns^2, for the gate and for a rejected sample.
 
 Registers
 ---------

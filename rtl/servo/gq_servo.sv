@@ -19,7 +19,7 @@ module gq_servo
   localparam int unsigned QUEUE_COUNT_W = $clog2(SERVO_QUEUE_DEPTH + 1);
 
   // Activity and the reset of the units behind it
-  logic                              active_q;
+  logic                              active;
   logic                              unit_rst_n;
 
   // Front end
@@ -71,15 +71,9 @@ module gq_servo
   logic                              event_valid;
 
   // Hold everything reset unless the servo is enabled on a slave port
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= cfg.cfg.servo_en && cfg.cfg.role == ROLE_SLAVE;
-    end
-  end
+  assign active = rst_n && cfg.cfg.servo_en && cfg.cfg.role == ROLE_SLAVE;
 
-  assign unit_rst_n = rst_n && active_q;
+  assign unit_rst_n = active;
 
   gq_servo_front u_front (
       .clk             (clk),
@@ -156,8 +150,8 @@ module gq_servo
       .busy      (mac_busy)
   );
 
-  // Commands go out only while active
-  assign cmd.cmd = active_q ? seq_cmd : '0;
+  // Commands, records, counts and readback go out only while active
+  assign cmd.cmd = active ? seq_cmd : '0;
 
   // Gather the readback words
   always_comb begin
@@ -191,7 +185,7 @@ module gq_servo
     end
   end
 
-  assign state.state = state_q;
+  assign state.state = active ? state_q : '0;
 
   // Build the step and outlier records from the measurement still held
   always_comb begin
@@ -202,15 +196,15 @@ module gq_servo
     event_rec.ts       = current_local_ts;
   end
 
-  assign event_valid = event_step || event_outlier;
+  assign event_valid = active && (event_step || event_outlier);
 
   always_comb begin
     evt.valid = event_valid;
     evt.event_rec = event_valid ? event_rec : '0;
     evt.count = '0;
-    evt.count[CNT_SERVO_STEP] = event_step;
-    evt.count[CNT_SERVO_OUTLIER] = event_outlier;
-    evt.count[CNT_SERVO_MEAS_DROP] = meas_drop && active_q;
+    evt.count[CNT_SERVO_STEP] = event_step && active;
+    evt.count[CNT_SERVO_OUTLIER] = event_outlier && active;
+    evt.count[CNT_SERVO_MEAS_DROP] = meas_drop && active;
   end
 
   // Inputs the servo does not need, since it follows the local epoch, and signals for the checker

@@ -3,7 +3,7 @@
 bind gq_servo gq_servo_chk u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .active     (active_q),
+    .active     (active),
     .meas_valid (meas.valid),
     .queue_empty(queue_empty),
     .queue_count(queue_count),

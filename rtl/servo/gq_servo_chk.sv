@@ -31,7 +31,7 @@ module gq_servo_chk
 
   logic [BUSY_W-1:0] busy_cycles;
   logic [       3:0] in_flight;
-  logic [       4:0] slew_bits;
+  logic [       5:0] slew_bits;
   logic [      63:0] slew_magnitude;
 
   // Count the cycles of the measurement being processed
@@ -52,7 +52,7 @@ module gq_servo_chk
     end
   end
 
-  assign slew_bits = 5'd15 + ((slew_shift > 5'(SLEW_MAX)) ? 5'(SLEW_MAX) : slew_shift);
+  assign slew_bits = 6'd15 + 6'((slew_shift > 5'(SLEW_MAX)) ? 5'(SLEW_MAX) : slew_shift);
   assign slew_magnitude = cmd.slew_offset[63] ? -cmd.slew_offset : cmd.slew_offset;
 
   // Progress within the update bound

@@ -89,6 +89,7 @@ module gq_servo_front
       SRC_2P32: load_value = 64'd1 << 32;
       SRC_2P52: load_value = 64'd1 << 52;
       SRC_NOMINAL: load_value = VALUE_W'(NOMINAL_INCR);
+      SRC_99: load_value = 64'd99;
       SRC_R: load_value = {8'd0, (param_word[0] == '0) ? 32'd1 : param_word[0], 24'd0};
       SRC_QP: load_value = VALUE_W'(param_word[1]);
       SRC_QF: load_value = VALUE_W'(param_word[2]);

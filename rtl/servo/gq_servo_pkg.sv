@@ -78,6 +78,7 @@ package gq_servo_pkg;
   localparam logic [7:0] SRC_2P32 = 8'd15;
   localparam logic [7:0] SRC_2P52 = 8'd16;
   localparam logic [7:0] SRC_NOMINAL = 8'd17;
+  localparam logic [7:0] SRC_99 = 8'd18;
   localparam logic [7:0] SRC_R = 8'd24;
   localparam logic [7:0] SRC_QP = 8'd25;
   localparam logic [7:0] SRC_QF = 8'd26;

@@ -14,7 +14,7 @@ THETA_EST, NU = 16, 17
 # Scratch registers
 (DS, DMS, DN, ZZ, TAU, P12M, P11M, P22M, THM, S, E, RHO, K1, K2) = range(18, 32)
 T0, T1, T2, T3 = P12M, P11M, P22M, THM     # free before the prediction and after the update
-X0, X1 = DS, DMS                           # free from the prediction on
+X0, J = DS, DMS                            # free from the prediction on
 C = RHO                                    # constants, free outside the gain
 
 SAT = {"s64": 0, "s63": 1, "s57": 2, "s54": 3, "u": 4, "wrap": 5}
@@ -25,7 +25,7 @@ COND = {"always": 0, "n": 1, "nn": 2, "z": 3, "nz": 4, "gt": 5, "le": 6, "rejlim
 FLAG = {"init": 0, "dvalid": 1, "dsmvalid": 2, "t2valid": 3, "expect": 4, "delay": 5}
 SRC = {"l_sec16": 0, "l_ns": 1, "l_f16": 2, "r_sec16": 3, "r_ns": 4, "corr": 5,
        "one": 8, "two": 9, "m1": 10, "m2": 11, "c64": 12, "c1e9": 13, "c2p16": 14,
-       "c2p32": 15, "c2p52": 16, "nominal": 17, "r": 24, "qp": 25, "qf": 26, "gate": 27,
+       "c2p32": 15, "c2p52": 16, "nominal": 17, "c99": 18, "r": 24, "qp": 25, "qf": 26, "gate": 27,
        "thr": 28, "dshift": 29, "p0p": 30, "p0f": 31, "asym": 32, "slewlim": 33}
 PORT = {"incr": 0, "slew": 1, "step_sec": 2, "step_ns": 3, "step_frac": 4}
 CMD = {"incr": 0, "slew": 1, "step": 2, "ev_step": 3, "ev_outlier": 4, "rej_inc": 5,
@@ -128,10 +128,7 @@ def time_difference(a, rd, sec_a, sec_b, ns_a, ns_b, far=None, sign=1):
 def program():
     a = Asm()
 
-    # Dispatch on the kind
-    a.br("f_delay", "delay")
-
-    # Seconds check and master-to-slave difference
+    # Seconds check and local-minus-remote difference, shared by both kinds
     a.ld(T2, "l_sec16")
     a.ld(T3, "r_sec16")
     a.ld(K1, "l_ns")
@@ -140,6 +137,9 @@ def program():
     a.ld(T1, "l_f16")
     a.add(DMS, DMS, T1)
     a.ld(T1, "corr")
+    a.br("f_delay", "delay")
+
+    # Master-to-slave difference
     a.sub(DMS, DMS, T1)
     a.ld(T1, "asym")
     a.sub(DMS, DMS, T1)
@@ -186,14 +186,17 @@ def program():
     a.ld(K1, "l_ns")
     a.ld(K2, "l_f16")
     a.sub(K2, K2, T2F)
-    time_difference(a, TAU, T2, T2SEC, K1, T2NS)
-    a.br("always", "tau_range")
+    a.mov(T3, T2SEC)
+    a.mov(S, T2NS)
+    a.br("always", "tau_difference")
     a.label("tau_master")
     a.ld(T2, "r_sec16")
     a.ld(K1, "r_ns")
     a.mov(K2, ZERO)
-    time_difference(a, TAU, T2, T1SEC, K1, T1NS)
-    a.label("tau_range")
+    a.mov(T3, T1SEC)
+    a.mov(S, T1NS)
+    a.label("tau_difference")
+    time_difference(a, TAU, T2, T3, K1, S)
     a.add(TAU, TAU, K2)
     a.mov(T0, DS)
     a.br("n", "tau_zero")
@@ -217,10 +220,29 @@ def program():
     a.mul(X0, TAU, P22, sh=48)
     a.add(P12M, P12, X0)
     a.add(X0, P12, P12M)
-    a.mul(X0, TAU, X0, sh=40)
-    a.add(P11M, P11, X0)
+
+    # Covariance scale j from the exponents of tau and P12 + P12m
+    a.mov(K1, X0)
+    a.br("nn", "scale_positive")
+    a.sub(K1, ZERO, X0)
+    a.label("scale_positive")
+    a.msb(K1, K1)
+    a.msb(K2, TAU)
+    a.add(K1, K1, K2)
+    a.ld(C, "c99")
+    a.sub(J, K1, C)
+    a.br("nn", "scale_set")
+    a.mov(J, ZERO)
+    a.label("scale_set")
+    a.setsh(J, 40)
+    a.mul(X0, TAU, X0, var=1)
+    a.setsh(J, 0)
+    a.ld(C, "one")
+    a.mul(K1, P11, C, var=1)
+    a.add(P11M, K1, X0)
     a.ld(C, "qp")
-    a.mul(X0, TAU, C, sh=38)
+    a.setsh(J, 38)
+    a.mul(X0, TAU, C, var=1)
     a.add(P11M, P11M, X0, sat="u")
     a.ld(C, "qf")
     a.mul(X0, TAU, C, sh=42)
@@ -232,8 +254,12 @@ def program():
     # Innovation and gate
     a.sub(NU, ZZ, THM)
     a.ld(C, "r")
-    a.add(S, P11M, C)
-    a.mul(K1, NU, NU, sh=32)
+    a.ld(K2, "one")
+    a.setsh(J, 0)
+    a.mul(K1, C, K2, var=1)
+    a.add(S, P11M, K1)
+    a.setsh(J, 32)
+    a.mul(K1, NU, NU, var=1)
     a.ld(C, "gate")
     a.mul(K2, C, S, sh=4)
     a.sub(K1, K1, K2)
@@ -251,7 +277,8 @@ def program():
     # Update
     a.mul(X0, K1, NU, sh=62)
     a.add(THETA_EST, THM, X0, sat="s63")
-    a.setsh(E, -8)
+    a.add(X0, E, J)
+    a.setsh(X0, -8)
     a.mul(X0, K2, NU, var=1)
     a.add(Y, Y, X0, sat="s57")
     a.mul(X0, K1, P11M, sh=62)
@@ -260,6 +287,9 @@ def program():
     a.sub(P12, P12M, X0)
     a.mul(X0, K2, P12M, var=1)
     a.sub(P22, P22M, X0, sat="u")
+    a.sub(X0, ZERO, J)
+    a.pow2(X0, X0, 0)
+    a.mul(P11, P11, X0, rnd=0, sat="u")
     a.cmd("rej_clr")
 
     # Commit the delay and the interval marks
@@ -344,8 +374,9 @@ def program():
     a.cmd("incr", "step", "ev_step", "update")
     a.end()
 
-    # Forced step by whole seconds
+    # Forced step by whole seconds, or a Delay measurement too far apart
     a.label("far")
+    a.br("f_delay", "delay_far")
     a.sub(T0, ZERO, DS, sat="wrap")
     a.out("step_sec", T0)
     a.out("step_ns", ZERO)
@@ -359,8 +390,10 @@ def program():
     a.label("reject")
     a.mov(THETA, THM)
     a.mov(P11, P11M)
-    a.mov(P12, P12M)
-    a.mov(P22, P22M)
+    a.setsh(J, 0)
+    a.ld(C, "one")
+    a.mul(P12, P12M, C, var=1)
+    a.mul(P22, P22M, C, var=1)
     a.ld(T2SEC, "l_sec16")
     a.ld(T2NS, "l_ns")
     a.ld(T2F, "l_f16")
@@ -374,16 +407,9 @@ def program():
     a.clrf("init")
     a.end()
 
-    # Delay measurement: store the slave-to-master difference
+    # Delay measurement: store the slave-to-master difference, the negated shared one
     a.label("delay")
-    a.ld(T2, "r_sec16")
-    a.ld(T3, "l_sec16")
-    a.ld(K1, "r_ns")
-    a.ld(K2, "l_ns")
-    time_difference(a, T2, T2, T3, K1, K2, far="delay_far")
-    a.ld(T1, "l_f16")
-    a.sub(T2, T2, T1)
-    a.ld(T1, "corr")
+    a.sub(T2, ZERO, DMS)
     a.sub(DSM, T2, T1)
     a.mov(SIG3, SIGMA)
     a.setf("dsmvalid")
