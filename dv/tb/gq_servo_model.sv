@@ -42,6 +42,13 @@ package gq_servo_model_pkg;
     return (x + (wide_t'(1) <<< (s - 1))) >>> s;
   endfunction
 
+  function automatic int msb_w(wide_t x);
+    int e;
+    e = 0;
+    for (int i = 0; i < 128; i++) if (x[i]) e = i;
+    return e;
+  endfunction
+
   function automatic wide_t clamp_w(wide_t x, wide_t lo, wide_t hi);
     if (x > hi) return hi;
     if (x < lo) return lo;
@@ -88,6 +95,22 @@ package gq_servo_model_pkg;
 
   function automatic real abs_r(real x);
     return x < 0.0 ? -x : x;
+  endfunction
+
+  // Index of the highest set bit of floor(x), 0 below 2
+  function automatic int msb_r(real x);
+    int e;
+    e = 0;
+    while (x >= 2.0) begin
+      x = x / 2.0;
+      e++;
+    end
+    return e;
+  endfunction
+
+  // Covariance scale of a prediction
+  function automatic int scale_of(int tau_msb, int w_msb);
+    return (tau_msb + w_msb > 99) ? tau_msb + w_msb - 99 : 0;
   endfunction
 
   // Parameters of one update
@@ -462,6 +485,7 @@ package gq_servo_model_pkg;
     real nu;
     real s;
     real theta_plus;
+    int  j;
 
     virtual function void filter_reset();
       theta = 0.0;
@@ -490,27 +514,36 @@ package gq_servo_model_pkg;
       real nu2;
       real g;
       real r_prime;
+      real w;
+      int  qj;
       tau = real'(longint'(tau_q)) / TWO_16;
       a = sat_r(tau * p22, 64, 56);
       p12m = sat_r(p12 + a, 64, 56);
-      b = sat_r(tau * sat_r(p12 + p12m, 64, 56), 64, 32);
+      w = sat_r(p12 + p12m, 64, 56);
+
+      // Count P11m and S in 2^(j-32) ns^2 while the prediction is large
+      j = scale_of(msb_w(tau_q), msb_r(abs_r(w) * pow2(56)));
+      qj = 32 - j;
+      b = sat_r(tau * w, 64, qj);
       p11m =
-          satu_r(sat_r(p11 + b, 64, 32) + sat_r(tau * real'(prm.q_phase) * pow2(-54), 64, 32), 32);
+          satu_r(sat_r(p11 + b, 64, qj) + sat_r(tau * real'(prm.q_phase) * pow2(-54), 64, qj), qj);
       p22m = satu_r(p22 + sat_r(tau * real'(prm.q_freq) * pow2(-114), 64, 88), 88);
       thm = sat_r(theta + sat_r(sat_r(y - u, 64, 64) * tau, 64, 32), 63, 32);
 
       nu = real'(longint'(zz)) / TWO_32 - thm;
       r_prime = real'(prm.r == 0 ? 1 : prm.r) / 256.0;
-      s = sat_r(p11m + r_prime, 64, 32);
-      nu2 = sat_r(nu * nu, 64, 32);
-      g = sat_r(real'(prm.gate) / 16.0 * s, 64, 32);
+      s = sat_r(p11m + r_prime, 64, qj);
+      nu2 = sat_r(nu * nu, 64, qj);
+      g = sat_r(real'(prm.gate) / 16.0 * s, 64, qj);
       rb_nu = nu;
       res.nu = nu;
+
+      // Keep the rejected prediction divided by 2^j
       if (nu2 > g) begin
         theta = thm;
-        p11   = p11m;
-        p12   = p12m;
-        p22   = p22m;
+        p11   = p11m * pow2(-j);
+        p12   = p12m * pow2(-j);
+        p22   = p22m * pow2(-j);
         return 1;
       end
       return 0;
@@ -523,7 +556,7 @@ package gq_servo_model_pkg;
       k2 = p12m / s;
       theta_plus = sat_r(thm + sat_r(k1 * nu, 64, 32), 63, 32);
       y = sat_r(y + sat_r(k2 * nu, 64, 64), 57, 64);
-      p11 = satu_r(p11m - sat_r(k1 * p11m, 64, 32), 32);
+      p11 = satu_r(satu_r(p11m - sat_r(k1 * p11m, 64, 32 - j), 32 - j), 32);
       p12 = sat_r(p12m - sat_r(k1 * p12m, 64, 56), 64, 56);
       p22 = satu_r(p22m - sat_r(k2 * p12m, 64, 88), 88);
     endfunction
@@ -571,6 +604,7 @@ package gq_servo_model_pkg;
     wide_t nu;
     wide_t s;
     wide_t theta_plus;
+    int j;
 
     virtual function void filter_reset();
       theta = 0;
@@ -597,24 +631,30 @@ package gq_servo_model_pkg;
       wide_t nu2;
       wide_t g;
       wide_t r_prime;
+      wide_t w;
+      wide_t w_abs;
       a = sat_s(rnd(tau_q * p22, 48), 64);
       p12m = sat_s(p12 + a, 64);
-      b = sat_s(rnd(tau_q * sat_s(p12 + p12m, 64), 40), 64);
-      p11m = sat_u(sat_s(p11 + b, 64) + sat_s(rnd(tau_q * wide_t'(prm.q_phase), 38), 64));
+      w = sat_s(p12 + p12m, 64);
+      w_abs = sat_s(w < 0 ? -w : w, 64);
+      j = scale_of(msb_w(tau_q), msb_w(w_abs));
+      b = sat_s(rnd(tau_q * w, 40 + j), 64);
+      p11m =
+          sat_u(sat_s(rnd(p11, j) + b, 64) + sat_s(rnd(tau_q * wide_t'(prm.q_phase), 38 + j), 64));
       p22m = sat_u(p22 + sat_s(rnd(tau_q * wide_t'(prm.q_freq), 42), 64));
       thm = sat_s(theta + sat_s(rnd(sat_s(y - u, 64) * tau_q, 48), 64), 63);
 
       nu = zz - thm;
       r_prime = wide_t'(prm.r == 0 ? 1 : prm.r) <<< 24;
-      s = sat_s(p11m + r_prime, 64);
-      nu2 = sat_s(rnd(nu * nu, 32), 64);
+      s = sat_s(p11m + rnd(r_prime, j), 64);
+      nu2 = sat_s(rnd(nu * nu, 32 + j), 64);
       g = sat_s(rnd(wide_t'(prm.gate) * s, 4), 64);
       rb_nu = nu;
       if (nu2 > g) begin
         theta = thm;
         p11   = p11m;
-        p12   = p12m;
-        p22   = p22m;
+        p12   = rnd(p12m, j);
+        p22   = rnd(p22m, j);
         return 1;
       end
       return 0;
@@ -625,16 +665,15 @@ package gq_servo_model_pkg;
       wide_t rho;
       wide_t k1;
       wide_t k2;
-      e = 0;
-      for (int i = 0; i < 64; i++) if (s[i]) e = i;
+      e = msb_w(s);
       rho = (wide_t'(1) <<< 124) / (s <<< (62 - e));
       k1 = sat_s(rnd(p11m * rho, e), 64);
       k2 = sat_s(rnd(p12m * rho, 62), 64);
       theta_plus = sat_s(thm + sat_s(rnd(k1 * nu, 62), 64), 63);
-      y = sat_s(y + sat_s(rnd(k2 * nu, e - 8), 64), 57);
-      p11 = sat_u(p11m - sat_s(rnd(k1 * p11m, 62), 64));
+      y = sat_s(y + sat_s(rnd(k2 * nu, e + j - 8), 64), 57);
+      p11 = sat_u(sat_u(p11m - sat_s(rnd(k1 * p11m, 62), 64)) <<< j);
       p12 = sat_s(p12m - sat_s(rnd(k1 * p12m, 62), 64), 64);
-      p22 = sat_u(p22m - sat_s(rnd(k2 * p12m, e - 8), 64));
+      p22 = sat_u(p22m - sat_s(rnd(k2 * p12m, e + j - 8), 64));
     endfunction
 
     virtual function void filter_control(ref gq_servo_result_t res);

@@ -891,12 +891,10 @@ package gq_servo_unit_pkg;
       cnt_log = cnt_log.find with (item.cyc >= c);
     endfunction
 
-    // A measurement the unit lost has been reported; continue from the unit's state
+    // Check that the unit took the measurement
     function void follow_lost_measurement(string what);
-      if (vif.state == '0 && xmodel.flags() != 0) begin
-        gq_report::info($sformatf("%s was lost by the unit; models restart to follow it", what));
-        restart_model();
-      end
+      gq_report::check(!(vif.state == '0 && xmodel.flags() != 0), $sformatf(
+                       "%s was lost by the unit", what));
     endfunction
 
     // Software set-time on the stand-in: a new epoch that the servo did not ask for
