@@ -97,3 +97,28 @@ coverage:
 	  SIM_FLAGS="$(SIM_FLAGS) --coverage-line --coverage-user" \
 	  TB_SRC="$(TB_ORDER) $(shell cat dv/coverage/cover.f)"
 	COV_JOBS=$(JOBS) bash dv/scripts/coverage.sh $(COV_BUILD)
+
+# Prove the formal properties with SymbiYosys, each task of each formal/*.sby as one run.
+# The match store runs start first because they take longest.
+FORMAL_DIR = $(BUILD)/formal
+FORMAL_JOBS ?= 4
+FORMAL_SBY = $(filter formal/gq_match.sby,$(wildcard formal/*.sby)) \
+  $(filter-out formal/gq_match.sby,$(wildcard formal/*.sby))
+
+.PHONY: formal
+
+formal:
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@for f in $(FORMAL_SBY); do for t in $$(sby --dumptasks $$f); do \
+	  echo "$$(basename $$f .sby) $$t"; done; done > $(FORMAL_DIR)/runs.txt
+	@echo "formal: $$(wc -l < $(FORMAL_DIR)/runs.txt) runs, $(FORMAL_JOBS) at a time, in $(FORMAL_DIR)"
+	@xargs -P $(FORMAL_JOBS) -L 1 bash -c 'start=$$SECONDS; \
+	  sby -f -d $(FORMAL_DIR)/$$0_$$1 formal/$$0.sby $$1 > $(FORMAL_DIR)/$$0_$$1.txt 2>&1; \
+	  kind="$$(sed -n "s/^mode //p" formal/$$0.sby) depth $$(sed -n "s/^depth //p" formal/$$0.sby)"; \
+	  result=$$(cut -d " " -f 1 $(FORMAL_DIR)/$$0_$$1/status 2>/dev/null || echo ERROR); \
+	  echo "formal: $$0 $$1 ($$kind) $$result in $$((SECONDS - start)) s"' < $(FORMAL_DIR)/runs.txt
+	@pass=0; fail=0; while read -r name task; do \
+	  if grep -q "^PASS" $(FORMAL_DIR)/$${name}_$$task/status 2>/dev/null; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "formal: $$name $$task did not pass, see $(FORMAL_DIR)/$${name}_$$task.txt"; fi; \
+	done < $(FORMAL_DIR)/runs.txt; \
+	echo "$$pass passed, $$fail failed"; test $$fail -eq 0

@@ -132,3 +132,330 @@ unit testbenches of those blocks count as well.
 
 Verilator does not evaluate ``get_coverage()`` and ignores ``binsof``, so the
 script reads every bin and cover property from the merged data file instead.
+
+Formal
+------
+
+``make formal`` runs SymbiYosys on the harnesses in ``formal/``. Every task of
+every ``.sby`` file is one run, four runs go at a time, and the work folders
+are placed in ``build/formal``. The target prints one line per run and then
+``N passed, N failed``. It fails when a run ends in anything but a pass, so a
+counterexample, an induction that does not close, a time-out and a missing
+tool all count as failures. The whole target takes one and a half minutes on
+four idle cores and about two and a half minutes on a loaded machine.
+
+A harness instantiates one block as it is built, drives its inputs freely
+under the assumptions listed below, and starts in reset. Its properties are
+immediate assertions, the form that the Yosys flow proves. A proof is a
+k-induction (``mode prove``) with the k given in the table, and it holds for
+every reachable state. A bounded check (``mode bmc``) covers every input
+sequence of the given number of cycles from reset and nothing longer. Every
+run uses the smtbmc engine with yices.
+
+Order and loss are shown with a tracked element. The solver picks any word
+when it enters, and the harness counts the words ahead of it. The word that
+leaves when the count reaches zero must be the tracked one, and because the
+choice is free, no word is lost, duplicated, reordered or changed. The event
+queue tracks one free bit position of the record instead of the whole record,
+which proves the same for every bit and keeps the solver fast. Properties
+named ``a_layout_*`` are lemmas that let the induction close, such as pointer
+relations and the place of the tracked word. The event queue proof is split
+into four layers, and each layer assumes the lemmas of the layers below it,
+which are proven in their own runs.
+
+Every property also runs as a concurrent assertion in every simulation. The
+twins of the properties that the unit checkers did not hold are in
+``formal/gq_*_fv_chk.sv`` and are bound through ``rtl/gq_ptp_chk.f``. They
+compare with a queue model of every word instead of one tracked word.
+
+Harnesses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Harness
+     - Size
+     - Assumptions
+   * - ``gq_fifo``
+     - ``WIDTH`` 4, ``DEPTH`` 3, 4, 8, 10 and 16, which are all the depths
+       in use
+     - none
+   * - ``gq_rx_buf``
+     - ``WIDTH`` 4, ``DEPTH`` 4 and 8 (the ingress path uses 64)
+     - no beat enters a full buffer, which the ingress overflow cut ensures
+   * - ``gq_regs_evq``
+     - as built, 6 sources with 4-record buffers and 64 records
+     - no pop in the cycle after a pop, as APB ensures
+   * - ``gq_fup``
+     - as built, 16 slots of 8 beats, with the template RAM's read data
+       left free
+     - the store sends one job for each template request, in a later cycle
+   * - ``gq_match_arb``
+     - as built, three request FIFOs and the age-out requester
+     - none
+   * - ``gq_match``
+     - as built, 64 entries, with the data RAM's read data left free in the
+       ``entries`` task
+     - requests pair operation and class as the specification says, and the
+       engine does not ask again for a slot that waits for its job. Keys vary
+       in one bit of each 32-bit compare chunk and in the class, payloads are
+       zero, and the configuration is fixed except the role, with
+       ``AGE_TICK`` and ``AGE_LIMIT`` below 4
+
+Properties
+~~~~~~~~~~
+
+The twin column names the concurrent assertion that runs in simulation, in
+the checker of the same block unless a file is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 32 18 8 8
+
+   * - Block
+     - Property
+     - States
+     - Kind
+     - Result
+     - Twin
+   * - ``gq_fifo``
+     - ``a_count_step``, ``a_count_max``, ``a_flags``
+     - the count follows accepted pushes and pops, and the flags follow the
+       count
+     - proof, k = 1
+     - pass
+     - ``gq_fifo_fv_chk``, same names
+   * - ``gq_fifo``
+     - ``a_order``, ``a_tracked_held``
+     - every accepted word leaves once, in order and unchanged
+     - proof, k = 1
+     - pass
+     - ``gq_fifo_fv_chk``, same names
+   * - ``gq_rx_buf``
+     - ``a_held_step``, ``a_held_max``
+     - the occupancy counts every beat in and out
+     - proof, k = 6
+     - pass
+     - ``gq_rx_buf_fv_chk`` and ``gq_rx_buf_chk``
+   * - ``gq_rx_buf``
+     - ``a_order``, ``a_tracked_held``
+     - every beat leaves once, in order and unchanged
+     - proof, k = 6
+     - pass
+     - ``gq_rx_buf_fv_chk``
+   * - ``gq_rx_buf``
+     - ``a_progress``, ``a_hold``
+     - a held beat is always presented and holds until taken, so a beat
+       with n beats ahead leaves at the (n + 1)-th handshake
+     - proof, k = 6
+     - pass
+     - ``a_valid_when_held``, ``a_valid_held``
+   * - ``gq_rx_buf``
+     - ``a_bypass``, ``a_idle``
+     - an empty buffer presents the entering beat in the same cycle and
+       nothing else
+     - proof, k = 6
+     - pass
+     - ``gq_rx_buf_fv_chk``
+   * - ``gq_regs_evq``
+     - ``a_account``, ``a_quiet_account``
+     - records presented equal records popped, queued, buffered and dropped
+       at every cycle, and popped, queued and dropped from 32 cycles after
+       the last record
+     - proof, k = 1
+     - pass
+     - ``gq_regs_evq_fv_chk``
+   * - ``gq_regs_evq``
+     - ``a_drain``
+     - the source buffers are empty 25 cycles after the last record
+     - proof, k = 1
+     - pass
+     - ``gq_regs_evq_fv_chk``
+   * - ``gq_regs_evq``
+     - ``a_move_or_drop``
+     - a record leaves its buffer into the queue or with a drop pulse
+     - proof, k = 1
+     - pass
+     - ``a_record_kept_or_dropped``
+   * - ``gq_regs_evq``
+     - ``a_order``
+     - records of one source leave in order and unchanged, and the head
+       shows the oldest record in every cycle that does not follow a pop
+     - proof, k = 1
+     - pass
+     - ``gq_regs_evq_fv_chk``, ``a_source_order`` and ``a_order``
+   * - ``gq_regs_evq``
+     - ``a_count_step``, ``a_reserved_zero``
+     - a pop of an empty queue is ignored, and the reserved bits read zero
+     - proof, k = 1
+     - pass
+     - ``gq_regs_evq_fv_chk``
+   * - ``gq_regs_evq``
+     - ``a_wait``, ``a_alone``
+     - a waiting buffer moves within 6 cycles, and a source alone never
+       holds more than one record
+     - proof, k = 1
+     - pass
+     - ``gq_regs_evq_fv_chk``
+   * - ``gq_fup``
+     - ``a_alloc_free``, ``a_fill_owned``, ``a_request_owned``,
+       ``a_send_owned``
+     - a slot is taken only while free, and each owner hands it on or frees
+       it only while it holds it
+     - proof, k = 1
+     - pass
+     - same names, ``a_fill_release_owned`` for ``a_fill_owned``
+   * - ``gq_fup``
+     - ``a_free_list``, ``a_alloc_offer``
+     - a freed slot is free in the next cycle and is offered whenever a slot
+       is free
+     - proof, k = 1
+     - pass
+     - ``a_free_list``, ``a_alloc_pick``
+   * - ``gq_fup``
+     - ``a_jobs_exact``
+     - the job queue holds each sending slot once and never overflows
+     - proof, k = 1
+     - pass
+     - ``gq_fup_fv_chk`` and ``a_jobs_room``
+   * - ``gq_fup``
+     - ``a_progress``
+     - a queued job finishes within 9 cycles while the merge is ready
+     - proof, k = 1
+     - pass
+     - ``gq_fup_fv_chk``
+   * - ``gq_match_arb``
+     - ``a_serve``
+     - a waiting requester is served at least once in every four cycles
+     - proof, k = 1
+     - pass
+     - ``gq_match_arb_fv_chk``
+   * - ``gq_match_arb``
+     - ``a_one_served``, ``a_work_conserving``, ``a_issue``
+     - exactly one waiting requester is served in every cycle in which any
+       waits, and its request is issued in the next cycle
+     - proof, k = 1
+     - pass
+     - ``gq_match_arb_fv_chk``
+   * - ``gq_match``
+     - ``a_unique_key``
+     - no two valid entries hold one key
+     - bounded, 12 cycles
+     - pass
+     - ``a_unique_key``
+   * - ``gq_match``
+     - ``a_alloc_free``, ``a_free_valid``, ``a_entry_count``
+     - entries are allocated only when free and freed only when valid, and
+       the entry count equals allocations minus frees
+     - bounded, 12 cycles
+     - pass
+     - same names
+   * - ``gq_match``
+     - ``a_slot_single``, ``a_slot_owned``, ``a_slot_job``
+     - a template slot is held by at most one entry, only between its request
+       and its job, and gets one job
+     - bounded, 12 cycles
+     - pass
+     - ``a_slot_single``, ``a_slot_job``
+   * - ``gq_match``
+     - ``a_engine_room``
+     - the engine request FIFO never overflows
+     - bounded, 12 cycles
+     - pass
+     - ``a_fifo_overflow``
+
+Each proof was shown to fail with a fault applied to a copy of the RTL. An
+induction that fails on a fault ends as undecided, so each fault was also run
+as a bounded check, which gives a trace from reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Block
+     - Fault
+     - Failing properties
+   * - ``gq_fifo``
+     - a push into a full FIFO is accepted
+     - ``a_count_step``, ``a_count_max``, ``a_order``
+   * - ``gq_fifo``
+     - a pop of an empty FIFO is accepted
+     - ``a_count_step``, ``a_tracked_held``, ``a_order``
+   * - ``gq_fifo``
+     - the read pointer wraps one word late (depth 3)
+     - ``a_layout_ptrs``, ``a_order``
+   * - ``gq_rx_buf``
+     - an entering beat goes to the head slot it would have used without the
+       RAM word arriving in the same cycle
+     - ``a_layout_word``, ``a_order``
+   * - ``gq_rx_buf``
+     - the bypass ignores beats held in the head
+     - ``a_order``, ``a_progress``
+   * - ``gq_rx_buf``
+     - the RAM is read with no head slot free
+     - ``a_hold``, ``a_order``
+   * - ``gq_rx_buf``
+     - the empty buffer does not present the entering beat
+     - ``a_bypass``
+   * - ``gq_regs_evq``
+     - a record that finds its source buffer full gets no drop pulse
+     - ``a_account``
+   * - ``gq_regs_evq``
+     - a queue drop is flagged although a pop makes room
+     - ``a_move_or_drop`` (induction only, a trace needs 64 records)
+   * - ``gq_regs_evq``
+     - the arbiter keeps a fixed priority
+     - ``a_wait``, ``a_layout_rr``
+   * - ``gq_regs_evq``
+     - a pop reads the popped word again
+     - ``a_layout_head``
+   * - ``gq_regs_evq``
+     - a record moving while the only record is popped does not reach the
+       head
+     - ``a_layout_head``, ``a_order``
+   * - ``gq_fup``
+     - the next slot is picked from the free list before this cycle's
+       changes
+     - ``a_alloc_free``, ``a_free_list``, ``a_jobs_exact``
+   * - ``gq_fup``
+     - a drop job does not free its slot
+     - ``a_free_list``
+   * - ``gq_fup``
+     - a slot is freed at every beat read
+     - ``a_send_owned``, ``a_jobs_exact``
+   * - ``gq_fup``
+     - the sender waits for an empty output queue
+     - ``a_progress`` (induction), ``a_layout_stall`` (bounded)
+   * - ``gq_match_arb``
+     - the priority pointer stays where it is
+     - ``a_serve``
+   * - ``gq_match``
+     - the request one ahead does not pass its allocation to the next
+       request with the same key
+     - ``a_unique_key``
+   * - ``gq_match``
+     - the request one ahead does not remove the entry that it freed from
+       the hit vector
+     - ``a_free_valid``
+   * - ``gq_match``
+     - an allocation may take the entry allocated in the cycle before
+     - ``a_alloc_free``
+   * - ``gq_match``
+     - a duplicate template drops the newer slot instead of the older one
+     - ``a_slot_owned``
+
+Limits
+~~~~~~
+
+The entries and template slots of the match store are checked for 12 cycles
+from reset, and only its arbiter is proven. About six requests reach their
+decision in 12 cycles, so a full store, the age-out of long-lived entries and
+long request sequences are covered only by simulation. A proof would need a
+lemma for every stage of the store's pipeline. The ingress buffer is proven
+at 4 and 8 beats, and its logic does not depend on the depth beyond the
+pointer width. The overflow cut in ``gq_rx`` that keeps the buffer from
+overflowing is not in a formal run, and ``a_no_push_full`` checks it in
+simulation. The template data of ``gq_fup`` is not checked, because its RAM
+output is left free.

@@ -83,37 +83,26 @@ module gq_fifo_fv #(
     end
   end
 
-  // Count follows the accepted transfers and the flags follow the count
-  always_comb begin
-    a_count_step : assert (!rst_n || (!step_valid_q || count == count_past_q + CNT_W'(accept_past_q) - CNT_W'(take_past_q)));
-  end
-
-  always_comb begin
-    a_count_max : assert (!rst_n || (32'(count) <= DEPTH));
-  end
-
-  always_comb begin
-    a_flags : assert (!rst_n || (empty == (count == '0) && full == (32'(count) == DEPTH)));
-  end
-
-  // Every accepted word leaves once, in order and unchanged
-  always_comb begin
-    a_order : assert (!rst_n || (!track_out || pop_data == track_data_q));
-  end
-
-  always_comb begin
-    a_tracked_held : assert (!rst_n || (!track_q || track_pos_q < count));
-  end
-
   // Strengthen the induction with the storage layout
   assign track_addr = PTR_W'((32'(u_dut.rd_ptr) + 32'(track_pos_q)) % DEPTH);
 
   always_comb begin
-    a_layout_ptrs : assert (!rst_n || (32'(u_dut.rd_ptr) < DEPTH && 32'(u_dut.wr_ptr) < DEPTH && 32'(u_dut.wr_ptr) == (32'(u_dut.rd_ptr) + 32'(count)) % DEPTH));
-  end
+    if (rst_n) begin
+      // Count follows the accepted transfers and the flags follow the count
+      a_count_step :
+      assert (!step_valid_q || count == count_past_q + CNT_W'(accept_past_q) - CNT_W'(take_past_q));
+      a_count_max : assert (32'(count) <= DEPTH);
+      a_flags : assert (empty == (count == '0) && full == (32'(count) == DEPTH));
 
-  always_comb begin
-    a_layout_word : assert (!rst_n || (!track_q || u_dut.mem[track_addr] == track_data_q));
+      // Every accepted word leaves once, in order and unchanged
+      a_order : assert (!track_out || pop_data == track_data_q);
+      a_tracked_held : assert (!track_q || track_pos_q < count);
+
+      a_layout_ptrs :
+      assert (32'(u_dut.rd_ptr) < DEPTH && 32'(u_dut.wr_ptr) < DEPTH &&
+          32'(u_dut.wr_ptr) == (32'(u_dut.rd_ptr) + 32'(count)) % DEPTH);
+      a_layout_word : assert (!track_q || u_dut.mem[track_addr] == track_data_q);
+    end
   end
 
 endmodule

@@ -1,6 +1,12 @@
+# Template slot proof
+
+[tasks]
+slots
+
 [options]
 mode prove
 depth 1
+timeout 240
 
 [engines]
 smtbmc yices

@@ -7,18 +7,18 @@ module gq_fup_fv
     localparam int unsigned JOB_CNT_W = $clog2(TEMPLATE_SLOTS + 1),
     localparam int unsigned STALL_MAX = TEMPLATE_BEATS
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input gq_cfg_t             cfg_value,
-    input logic                tpl_valid,
-    input logic [  DATA_W-1:0] tpl_data,
-    input logic [  KEEP_W-1:0] tpl_keep,
-    input logic                tpl_last,
-    input logic                tpl_err,
-    input gq_parse_t           tpl_parse,
-    input logic                job_valid,
-    input gq_job_t             job_value,
-    input logic                inj_ready
+    input logic                   clk,
+    input logic                   rst_n,
+    input gq_cfg_t                cfg_value,
+    input logic                   tpl_valid,
+    input logic      [DATA_W-1:0] tpl_data,
+    input logic      [KEEP_W-1:0] tpl_keep,
+    input logic                   tpl_last,
+    input logic                   tpl_err,
+    input gq_parse_t              tpl_parse,
+    input logic                   job_valid,
+    input gq_job_t                job_value,
+    input logic                   inj_ready
 );
 
   typedef enum logic [1:0] {
@@ -28,32 +28,36 @@ module gq_fup_fv
     SLOT_SEND
   } slot_state_e;
 
-  gq_cfg_if  cfg ();
-  gq_tpl_if  tpl ();
+  gq_cfg_if cfg ();
+  gq_tpl_if tpl ();
   gq_mreq_if mreq ();
-  gq_job_if  job ();
-  gq_inj_if  inj ();
-  gq_evt_if  evt ();
+  gq_job_if job ();
+  gq_inj_if inj ();
+  gq_evt_if evt ();
 
-  logic                              init_q = 1'b1;
-  slot_state_e                       slot_q        [TEMPLATE_SLOTS];
-  slot_state_e                       slot_d        [TEMPLATE_SLOTS];
-  logic        [TEMPLATE_SLOTS-1:0]  shadow_free;
-  logic        [TEMPLATE_SLOTS-1:0]  shadow_send;
-  logic        [     JOB_CNT_W-1:0]  sending;
-  logic        [               4:0]  stall_q;
-  logic                              alloc_take;
-  logic        [        SLOT_W-1:0]  alloc_slot;
-  logic                              fill_release;
-  logic        [        SLOT_W-1:0]  fill_slot;
-  logic                              send_release;
-  logic        [        SLOT_W-1:0]  send_slot;
-  logic        [TEMPLATE_SLOTS-1:0]  free_q;
-  logic                              alloc_ok;
-  logic        [     JOB_CNT_W-1:0]  jobs_count;
-  logic        [        SLOT_W-1:0]  queued_slot   [TEMPLATE_SLOTS];
-  logic        [TEMPLATE_SLOTS-1:0]  queued;
-  logic        [        SLOT_W-1:0]  queue_addr_q  [TEMPLATE_SLOTS];
+  logic                             init_q = 1'b1;
+  slot_state_e                      slot_q        [TEMPLATE_SLOTS];
+  slot_state_e                      slot_d        [TEMPLATE_SLOTS];
+  logic        [TEMPLATE_SLOTS-1:0] shadow_free;
+  logic        [TEMPLATE_SLOTS-1:0] shadow_send;
+  logic        [     JOB_CNT_W-1:0] sending;
+  logic        [               4:0] stall_q;
+  logic                             alloc_take;
+  logic        [        SLOT_W-1:0] alloc_slot;
+  logic                             fill_release;
+  logic        [        SLOT_W-1:0] fill_slot;
+  logic                             send_release;
+  logic        [        SLOT_W-1:0] send_slot;
+  logic        [TEMPLATE_SLOTS-1:0] free_q;
+  logic                             alloc_ok;
+  logic        [     JOB_CNT_W-1:0] jobs_count;
+  logic        [        SLOT_W-1:0] queued_slot   [TEMPLATE_SLOTS];
+  logic        [TEMPLATE_SLOTS-1:0] queued;
+  logic        [        SLOT_W-1:0] queue_addr_q  [TEMPLATE_SLOTS];
+  logic                             fill_ok;
+  logic                             sender_ok;
+  logic                             stall_ok;
+  logic                             map_ok;
 
   gq_fup u_dut (
       .clk  (clk),
@@ -141,56 +145,11 @@ module gq_fup_fv
     else if (stall_q != '1) stall_q <= stall_q + 1'b1;
   end
 
-  // Each slot is taken only while free and handed on only by its owner
-  always_comb begin
-    a_alloc_free : assert (!rst_n || !alloc_take || slot_q[alloc_slot] == SLOT_FREE);
-  end
-
-  always_comb begin
-    a_fill_owned :
-    assert (!rst_n || !fill_release || slot_q[fill_slot] == SLOT_FILL ||
-        (alloc_take && alloc_slot == fill_slot));
-  end
-
-  always_comb begin
-    a_request_owned :
-    assert (!rst_n || !mreq.valid ||
-        (slot_q[mreq.req.slot] == SLOT_FILL && mreq.req.op == OP_TEMPLATE));
-  end
-
-  always_comb begin
-    a_send_owned : assert (!rst_n || !send_release || slot_q[send_slot] == SLOT_SEND);
-  end
-
-  // Freed slots return to the free list and are offered again
-  always_comb begin
-    a_free_list : assert (!rst_n || free_q == shadow_free);
-  end
-
-  always_comb begin
-    a_alloc_offer : assert (!rst_n || (alloc_ok == (|free_q) && (!alloc_ok || free_q[alloc_slot])));
-  end
-
-  // The job queue holds each sending slot exactly once
-  always_comb begin
-    a_jobs_exact : assert (!rst_n || (jobs_count == sending && !(u_dut.jobs_push && u_dut.jobs_full)));
-  end
-
-  // A queued job finishes within a bound while the merge is ready
-  always_comb begin
-    a_progress : assert (!rst_n || 32'(stall_q) <= STALL_MAX);
-  end
-
   // Strengthen the induction with the job queue contents
   for (genvar a = 0; a < TEMPLATE_SLOTS; a++) begin : g_queue
     assign queued_slot[a] = u_dut.u_jobs.mem[a][$bits(gq_ts_t)+2+:SLOT_W];
     assign queued[a] = {1'b0, SLOT_W'(SLOT_W'(a) - u_dut.u_jobs.rd_ptr)} < jobs_count;
   end
-
-  logic fill_ok;
-  logic sender_ok;
-  logic stall_ok;
-  logic map_ok;
 
   // Filling slots are the template in progress and the one whose request leaves now
   always_comb begin
@@ -212,7 +171,7 @@ module gq_fup_fv
         32'(u_dut.slot_last_beat[u_dut.jobs_head.slot] - u_dut.send_beat_q) <= STALL_MAX;
   end
 
-  // Queue words and sending slots point at each other
+  // Each queued word names a sending slot that points back at it
   always_comb begin
     map_ok = u_dut.u_jobs.wr_ptr == u_dut.u_jobs.rd_ptr + SLOT_W'(jobs_count) &&
         32'(jobs_count) <= TEMPLATE_SLOTS;
@@ -227,19 +186,31 @@ module gq_fup_fv
   end
 
   always_comb begin
-    a_layout_fill : assert (!rst_n || fill_ok);
-  end
+    if (rst_n) begin
+      // Each slot is taken only while free and handed on only by its owner
+      a_alloc_free : assert (!alloc_take || slot_q[alloc_slot] == SLOT_FREE);
+      a_fill_owned :
+      assert (!fill_release || slot_q[fill_slot] == SLOT_FILL ||
+          (alloc_take && alloc_slot == fill_slot));
+      a_request_owned :
+      assert (!mreq.valid || (slot_q[mreq.req.slot] == SLOT_FILL && mreq.req.op == OP_TEMPLATE));
+      a_send_owned : assert (!send_release || slot_q[send_slot] == SLOT_SEND);
 
-  always_comb begin
-    a_layout_sender : assert (!rst_n || sender_ok);
-  end
+      // Freed slots return to the free list and are offered again
+      a_free_list : assert (free_q == shadow_free);
+      a_alloc_offer : assert (alloc_ok == (|free_q) && (!alloc_ok || free_q[alloc_slot]));
 
-  always_comb begin
-    a_layout_stall : assert (!rst_n || stall_ok);
-  end
+      // The job queue holds each sending slot exactly once and never overflows
+      a_jobs_exact : assert (jobs_count == sending && !(u_dut.jobs_push && u_dut.jobs_full));
 
-  always_comb begin
-    a_layout_map : assert (!rst_n || map_ok);
+      // A queued job finishes within a bound while the merge is ready
+      a_progress : assert (32'(stall_q) <= STALL_MAX);
+
+      a_layout_fill : assert (fill_ok);
+      a_layout_sender : assert (sender_ok);
+      a_layout_stall : assert (stall_ok);
+      a_layout_map : assert (map_ok);
+    end
   end
 
 endmodule

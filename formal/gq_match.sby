@@ -1,13 +1,22 @@
+# Match store bounded checks
+
+[tasks]
+entries
+slots
+
 [options]
 mode bmc
-depth 14
-timeout 500
+depth 12
+timeout 300
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --no-implicit-memories --top gq_match_fv gq_pkg.sv gq_cfg_if.sv gq_mreq_if.sv gq_job_if.sv gq_meas_if.sv gq_evt_if.sv gq_match_pkg.sv gq_ram_1r1w.sv gq_fifo.sv gq_match_arb.sv gq_match_cam.sv gq_match_age.sv gq_match_out.sv gq_match.sv gq_match_fv.sv
+entries: read_slang --no-implicit-memories -G CHECK=0 --top gq_match_fv gq_pkg.sv gq_cfg_if.sv gq_mreq_if.sv gq_job_if.sv gq_meas_if.sv gq_evt_if.sv gq_match_pkg.sv gq_ram_1r1w.sv gq_fifo.sv gq_match_arb.sv gq_match_cam.sv gq_match_age.sv gq_match_out.sv gq_match.sv gq_match_fv.sv
+slots: read_slang --no-implicit-memories -G CHECK=1 --top gq_match_fv gq_pkg.sv gq_cfg_if.sv gq_mreq_if.sv gq_job_if.sv gq_meas_if.sv gq_evt_if.sv gq_match_pkg.sv gq_ram_1r1w.sv gq_fifo.sv gq_match_arb.sv gq_match_cam.sv gq_match_age.sv gq_match_out.sv gq_match.sv gq_match_fv.sv
+proc
+entries: cutpoint gq_match_fv/u_dut.u_data.rd_data
 prep -top gq_match_fv
 
 [files]

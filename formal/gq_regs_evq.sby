@@ -1,3 +1,5 @@
+# Event queue proofs in four layers
+
 [tasks]
 control
 source
@@ -7,6 +9,7 @@ head
 [options]
 mode prove
 depth 1
+timeout 240
 
 [engines]
 smtbmc yices

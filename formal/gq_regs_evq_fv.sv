@@ -5,6 +5,7 @@ module gq_regs_evq_fv
 #(
     parameter  int unsigned SOURCES   = 6,
     parameter  int unsigned LAYER     = 0,
+    parameter  bit          CHECK_ALL = 1'b0,
     localparam int unsigned DEPTH     = EVQ_DEPTH,
     localparam int unsigned SRC_DEPTH = EVQ_SRC_DEPTH,
     localparam int unsigned COUNT_W   = $clog2(DEPTH + 1),
@@ -33,54 +34,54 @@ module gq_regs_evq_fv
   localparam logic [1:0] TRACK_SOURCE = 2'd1;
   localparam logic [1:0] TRACK_QUEUE = 2'd2;
 
-  gq_event_t                     head;
-  logic      [      COUNT_W-1:0] count;
-  logic      [        DROPS-1:0] drop;
-  logic                          init_q = 1'b1;
-  logic      [        SRC_W-1:0] track_src;
-  logic      [        BIT_W-1:0] track_bit;
-  logic      [        REC_W-1:0] head_record;
-  logic      [        REC_W-1:0] presented;
+  gq_event_t                 head;
+  logic      [  COUNT_W-1:0] count;
+  logic      [    DROPS-1:0] drop;
+  logic                      init_q = 1'b1;
+  logic      [    SRC_W-1:0] track_src;
+  logic      [    BIT_W-1:0] track_bit;
+  logic      [    REC_W-1:0] head_record;
+  logic      [    REC_W-1:0] presented;
 
   // Views into the design
-  logic      [      SOURCES-1:0] src_full;
-  logic      [      SOURCES-1:0] src_grant;
-  logic      [      SOURCES-1:0] src_empty;
-  logic      [    SRC_CNT_W-1:0] src_count        [SOURCES];
-  logic      [    SRC_PTR_W-1:0] src_rd_ptr       [SOURCES];
-  logic      [    SRC_PTR_W-1:0] src_wr_ptr       [SOURCES];
-  logic                          write_act;
-  logic                          pop_act;
+  logic      [  SOURCES-1:0] src_full;
+  logic      [  SOURCES-1:0] src_grant;
+  logic      [  SOURCES-1:0] src_empty;
+  logic      [SRC_CNT_W-1:0] src_count      [SOURCES];
+  logic      [SRC_PTR_W-1:0] src_rd_ptr     [SOURCES];
+  logic      [SRC_PTR_W-1:0] src_wr_ptr     [SOURCES];
+  logic                      write_act;
+  logic                      pop_act;
 
   // Ghost state
-  logic      [              7:0] balance_q;
-  logic      [              7:0] buffered;
-  logic      [              5:0] quiet_q;
-  logic      [      COUNT_W-1:0] count_past_q;
-  logic                          write_past_q;
-  logic                          pop_past_q;
-  logic                          empty_past_q;
-  logic                          step_valid_q;
-  logic                          alone_q;
-  logic      [      SOURCES-1:0] others;
-  logic      [              2:0] wait_q           [SOURCES];
-  logic      [              1:0] track_q;
-  logic                          track_data_q;
-  logic      [    SRC_CNT_W-1:0] track_spos_q;
-  logic      [      COUNT_W-1:0] track_qpos_q;
-  logic                          track_move;
-  logic      [       ADDR_W-1:0] track_addr;
+  logic      [          7:0] balance_q;
+  logic      [          7:0] buffered;
+  logic      [          5:0] quiet_q;
+  logic      [  COUNT_W-1:0] count_past_q;
+  logic                      write_past_q;
+  logic                      pop_past_q;
+  logic                      empty_past_q;
+  logic                      step_valid_q;
+  logic                      alone_q;
+  logic      [  SOURCES-1:0] others;
+  logic      [          2:0] wait_q         [SOURCES];
+  logic      [          1:0] track_q;
+  logic                      track_data_q;
+  logic      [SRC_CNT_W-1:0] track_spos_q;
+  logic      [  COUNT_W-1:0] track_qpos_q;
+  logic                      track_move;
+  logic      [   ADDR_W-1:0] track_addr;
 
   // Property terms
-  logic                          wait_ok;
-  logic                          rr_ok;
-  logic      [      SOURCES-1:0] src_ptrs_ok;
-  logic                          ptrs_ok;
-  logic                          held_ok;
-  logic      [    SRC_DEPTH-1:0] src_word_ok      [SOURCES];
-  logic                          src_layout_ok;
-  logic      [        DEPTH-1:0] ram_word_ok;
-  logic                          head_layout_ok;
+  logic                      wait_ok;
+  logic                      rr_ok;
+  logic      [  SOURCES-1:0] src_ptrs_ok;
+  logic                      ptrs_ok;
+  logic                      held_ok;
+  logic      [SRC_DEPTH-1:0] src_word_ok    [SOURCES];
+  logic                      src_layout_ok;
+  logic      [    DEPTH-1:0] ram_word_ok;
+  logic                      head_layout_ok;
 
   gq_regs_evq #(
       .SOURCES(SOURCES)
@@ -262,8 +263,9 @@ module gq_regs_evq_fv
       (u_dut.load_pending ? u_dut.ram_rd_data[track_bit] : u_dut.head_q[track_bit]) ==
       track_data_q;
 
-  // Prove one layer per run and take the layers below it as proven lemmas
-  if (LAYER == 0) begin : g_control
+  // Prove one layer per run and take the layers below it as proven lemmas, or check all
+  // layers at once in a bounded run
+  if (CHECK_ALL || LAYER == 0) begin : g_control
     always_comb begin
       if (rst_n) begin
         // Every record is buffered, queued, popped or dropped with a drop pulse
@@ -296,7 +298,7 @@ module gq_regs_evq_fv
     end
   end
 
-  if (LAYER == 1) begin : g_source
+  if (CHECK_ALL || LAYER == 1) begin : g_source
     always_comb begin
       if (rst_n) a_layout_source : assert (src_layout_ok);
     end
@@ -306,7 +308,7 @@ module gq_regs_evq_fv
     end
   end
 
-  if (LAYER == 2) begin : g_queue
+  if (CHECK_ALL || LAYER == 2) begin : g_queue
     always_comb begin
       if (rst_n) a_layout_queue : assert (ram_word_ok == '1);
     end
@@ -317,7 +319,7 @@ module gq_regs_evq_fv
   end
 
   // Records of one source leave in order and unchanged, and the head is shown at once
-  if (LAYER == 3) begin : g_head
+  if (CHECK_ALL || LAYER == 3) begin : g_head
     always_comb begin
       if (rst_n) begin
         a_layout_head : assert (head_layout_ok);

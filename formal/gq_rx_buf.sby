@@ -1,10 +1,13 @@
+# Ingress output buffer proofs
+
 [tasks]
 d4
 d8
 
 [options]
 mode prove
-depth 1
+depth 6
+timeout 120
 
 [engines]
 smtbmc yices

@@ -92,43 +92,6 @@ module gq_rx_buf_fv #(
     end
   end
 
-  // Occupancy counts every beat in and out
-  always_comb begin
-    a_held_step : assert (!rst_n || (!step_valid_q || held == held_past_q + CNT_W'(push_past_q) - CNT_W'(pop_past_q)));
-  end
-
-  always_comb begin
-    a_held_max : assert (!rst_n || (32'(held) <= DEPTH));
-  end
-
-  // Every beat leaves once, in order and unchanged
-  always_comb begin
-    a_order : assert (!rst_n || (!track_out || out_word == track_data_q));
-  end
-
-  always_comb begin
-    a_tracked_held : assert (!rst_n || (!track_q || track_pos_q < held));
-  end
-
-  // A held beat is always presented, so each handshake moves the queue by one
-  always_comb begin
-    a_progress : assert (!rst_n || (held == '0 || out_valid));
-  end
-
-  // An empty buffer passes the entering beat in the same cycle
-  always_comb begin
-    a_bypass : assert (!rst_n || (!(held == '0 && in_valid) || (out_valid && out_word == in_word)));
-  end
-
-  always_comb begin
-    a_idle : assert (!rst_n || (!(held == '0 && !in_valid) || !out_valid));
-  end
-
-  // A stalled beat holds until taken
-  always_comb begin
-    a_hold : assert (!rst_n || (!(step_valid_q && stall_past_q) || (out_valid && out_word == word_past_q)));
-  end
-
   // Strengthen the induction with the storage layout
   assign head_count   = u_dut.head_count;
   assign ram_count    = u_dut.ram_count;
@@ -150,11 +113,32 @@ module gq_rx_buf_fv #(
   end
 
   always_comb begin
-    a_layout_counts : assert (!rst_n || (32'(held) == 32'(head_count) + 32'(ram_count) + 32'(read_pending) && head_count <= 2'd2 && ((ram_count == '0 && !read_pending) || head_count != '0) && u_dut.wr_ptr == u_dut.rd_ptr + PTR_W'(ram_count)));
-  end
+    if (rst_n) begin
+      // Occupancy counts every beat in and out
+      a_held_step :
+      assert (!step_valid_q || held == held_past_q + CNT_W'(push_past_q) - CNT_W'(pop_past_q));
+      a_held_max : assert (32'(held) <= DEPTH);
 
-  always_comb begin
-    a_layout_word : assert (!rst_n || (layout_ok));
+      // Every beat leaves once, in order and unchanged
+      a_order : assert (!track_out || out_word == track_data_q);
+      a_tracked_held : assert (!track_q || track_pos_q < held);
+
+      // A held beat is always presented, so each handshake moves the queue by one
+      a_progress : assert (held == '0 || out_valid);
+
+      // An empty buffer passes the entering beat in the same cycle and shows nothing else
+      a_bypass : assert (!(held == '0 && in_valid) || (out_valid && out_word == in_word));
+      a_idle : assert (!(held == '0 && !in_valid) || !out_valid);
+
+      // A stalled beat holds until taken
+      a_hold : assert (!(step_valid_q && stall_past_q) || (out_valid && out_word == word_past_q));
+
+      a_layout_counts :
+      assert (32'(held) == 32'(head_count) + 32'(ram_count) + 32'(read_pending) &&
+          head_count <= 2'd2 && ((ram_count == '0 && !read_pending) || head_count != '0) &&
+          u_dut.wr_ptr == u_dut.rd_ptr + PTR_W'(ram_count));
+      a_layout_word : assert (layout_ok);
+    end
   end
 
 endmodule

@@ -17,3 +17,9 @@ rtl/rx/gq_rx_buf_chk.sv
 rtl/rx/gq_rx_bind.sv
 rtl/servo/gq_servo_chk.sv
 rtl/servo/gq_servo_bind.sv
+formal/gq_fifo_fv_chk.sv
+formal/gq_rx_buf_fv_chk.sv
+formal/gq_regs_evq_fv_chk.sv
+formal/gq_fup_fv_chk.sv
+formal/gq_match_arb_fv_chk.sv
+formal/gq_fv_bind.sv

@@ -126,6 +126,9 @@ them, reports them as known, and does not fail on them.
   reach that clamp. M29 and M30 are killed by `servo_random`. M03 and M04 are
   waived with their reasons in `dv/mutants/waived.txt`, and M14, M18 and M19
   are proved equivalent by `dv/mutants/equiv.sh`.
+- Formal: the match store is checked only to a depth of 12 cycles, because
+  its proofs did not close, and the rx buffer proof does not cover the
+  overflow cut. Every other property is proved by k-induction.
 - The whole design synthesizes to about 282,000 cells, of which about a third
   are flop FIFOs that carry whole request and event records. The rx output
   buffer uses seven RAM macros instead of five, because it stores the
