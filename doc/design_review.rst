@@ -137,4 +137,4 @@ is ``make synth``.
      - Template, ``SYNC_TX`` and ``DREQ_TX`` requests are issued only after a
        last beat without the error flag. An aborted template frees its slot
        with a template-drop event.
-     - ``frm_errors``
+     - ``frm_errors``, ``frm_tmpl_drop``

@@ -103,7 +103,7 @@ make lint test elab mutants coverage formal
 | Timestamp error against the continuous-time PHY model, 100,000 frames each way | < 50 ps peak | ingress 0.013 ps, egress 0.017 ps (`acc_nominal`); 0.009 ps and 0.030 ps with the increment 61 ppm off (`acc_offset`) | `make test` |
 | Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.183 ns (+100 ppm, 1 s off), 0.131 ns (+100 ppm, 10 us off), 0.052 ns (-100 ppm, 1 s off), 0.185 ns (-100 ppm, 10 us off) | `make test` (`lock_*`) |
 | Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000015 ns and 0.000204 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
-| RTL line and branch coverage of the passing tests | >= 90% | 99.7% of lines, 99.3% of branches, 141 of 141 cover points | `make coverage` |
+| RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines, 99.6% of branches, 141 of 141 cover points | `make coverage` |
 | Planted test bugs | every enabled row killed, proved equivalent or waived | 15 killed, 3 proved equivalent, 2 waived (tod, regs, rx, parser, tx, fup) | `make mutants` |
 | Cells and area after synthesis | none given | 281,878 cells, 45,424 um², 18 RAM macros | `make synth` |
 | Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 145 ps (servo), every unit path group positive | `make synth` |
