@@ -2,7 +2,7 @@
 
 SHELL := /bin/bash
 BUILD ?= build
-JOBS ?= 4
+JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 RTL_F := rtl/gq_ptp.f
 CHK_F := rtl/gq_ptp_chk.f
@@ -101,7 +101,7 @@ coverage:
 # Prove the formal properties with SymbiYosys, each task of each formal/*.sby as one run.
 # The match store runs start first because they take longest.
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(JOBS)
 FORMAL_SBY = $(filter formal/gq_match.sby,$(wildcard formal/*.sby)) \
   $(filter-out formal/gq_match.sby,$(wildcard formal/*.sby))
 

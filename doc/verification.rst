@@ -10,8 +10,8 @@ builds every simulation harness again in ``build/cov/sim`` with Verilator's
 ``dv/tb/gq_cover.sv`` (listed in ``dv/coverage/cover.f``), runs every test of
 ``dv/tests/*_tests.txt`` with its own coverage data file, and merges the data
 of the tests that pass with ``verilator_coverage``. A failing test adds
-nothing, so the figures describe the passing suite only. ``JOBS`` (4 by
-default) sets the jobs of each harness build and the number of tests that run
+nothing, so the figures describe the passing suite only. ``JOBS`` (the
+number of cores by default) sets the jobs of each harness build and the number of tests that run
 at once, and the longest tests of the previous run start first.
 
 The figures cover the files under ``rtl/`` except the checker modules
@@ -137,8 +137,8 @@ Formal
 ------
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``. Every task of
-every ``.sby`` file is one run, four runs go at a time, and the work folders
-are placed in ``build/formal``. The target prints one line per run and then
+every ``.sby`` file is one run, ``FORMAL_JOBS`` runs (the number of cores by
+default) go at a time, and the work folders are placed in ``build/formal``. The target prints one line per run and then
 ``N passed, N failed``. It fails when a run ends in anything but a pass, so a
 counterexample, an induction that does not close, a time-out and a missing
 tool all count as failures. The whole target takes one and a half minutes on

@@ -5,7 +5,7 @@ build=${1:-build}
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled_units.txt
 waived=dv/mutants/waived.txt
-parallel=${GQ_MUTANT_JOBS:-4}
+parallel=${GQ_MUTANT_JOBS:-$(( $(nproc) > 3 ? $(nproc) / 2 : 1 ))}
 root=$(pwd)
 work=$root/$build/mutants
 mkdir -p "$work"

@@ -2,7 +2,7 @@
 # Coverage of the RTL over every listed test
 set -u
 cov=${1:-build/cov}
-jobs=${COV_JOBS:-4}
+jobs=${COV_JOBS:-$(nproc)}
 export GQ_COV_DIR=$cov
 export GQ_TEST_TIMEOUT=${GQ_TEST_TIMEOUT:-600}
 start=$(date +%s)
