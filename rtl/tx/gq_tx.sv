@@ -34,16 +34,17 @@ module gq_tx
   end
 
   // Acceptance and merge
-  logic         room;
-  logic         acc_valid;
-  logic         acc_tmpl;
-  gq_tx_beat_t  acc_beat;
-  logic         frame_push;
-  gq_tx_frame_t frame_info;
-  logic         parse_in_valid;
-  logic         parse_in_last;
-  logic         span_push;
-  gq_tx_span_t  span;
+  logic                      room;
+  logic                      acc_valid;
+  logic                      acc_tmpl;
+  gq_tx_beat_t               acc_beat;
+  logic         [KEEP_W-1:0] acc_keep;
+  logic                      frame_push;
+  gq_tx_frame_t              frame_info;
+  logic                      parse_in_valid;
+  logic                      parse_in_last;
+  logic                      span_push;
+  gq_tx_span_t               span;
 
   gq_tx_merge u_merge (
       .clk         (clk),
@@ -64,6 +65,7 @@ module gq_tx
       .acc_valid   (acc_valid),
       .acc_tmpl    (acc_tmpl),
       .acc_beat    (acc_beat),
+      .acc_keep    (acc_keep),
       .frame_push  (frame_push),
       .frame_info  (frame_info),
       .parse_valid (parse_in_valid),
@@ -81,7 +83,7 @@ module gq_tx
       .rst_n    (rst_n),
       .in_valid (parse_in_valid),
       .in_data  (acc_beat.data),
-      .in_keep  (acc_beat.keep),
+      .in_keep  (acc_keep),
       .in_last  (parse_in_last),
       .out_valid(parse_valid),
       .out_parse(parse)
@@ -89,8 +91,10 @@ module gq_tx
 
   // Rewrite descriptors
   logic        tpl_parse_valid;
-  logic        desc_push;
-  gq_tx_desc_t desc;
+  logic        note_push;
+  gq_tx_note_t note;
+  logic        fix_push;
+  gq_tx_fix_t  fix;
   logic        frame_full;
   logic        frame_empty;
   logic        operand_stale;
@@ -104,8 +108,10 @@ module gq_tx
       .parse          (parse),
       .delay_asym     (cfg.cfg.delay_asym),
       .tpl_parse_valid(tpl_parse_valid),
-      .desc_push      (desc_push),
-      .desc           (desc),
+      .note_push      (note_push),
+      .note           (note),
+      .fix_push       (fix_push),
+      .fix            (fix),
       .frame_full     (frame_full),
       .frame_empty    (frame_empty),
       .operand_stale  (operand_stale)
@@ -117,36 +123,45 @@ module gq_tx
   assign tpl_push = acc_valid && acc_tmpl;
 
   gq_tx_tpl u_tpl (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (tpl_push),
-      .push_beat  (acc_beat),
-      .parse_valid(tpl_parse_valid),
-      .parse      (parse),
-      .tpl_valid  (tpl.valid),
-      .tpl_data   (tpl.data),
-      .tpl_keep   (tpl.keep),
-      .tpl_last   (tpl.last),
-      .tpl_err    (tpl.err),
-      .tpl_parse  (tpl.parse)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (tpl_push),
+      .push_beat(acc_beat),
+      .parse    (parse),
+      .tpl_valid(tpl.valid),
+      .tpl_data (tpl.data),
+      .tpl_keep (tpl.keep),
+      .tpl_last (tpl.last),
+      .tpl_err  (tpl.err),
+      .tpl_parse(tpl.parse)
   );
 
   // Rewrite pipe
-  logic        pipe_push;
-  logic        start;
-  logic        done;
-  logic        done_err;
-  gq_tx_info_t done_info;
-  logic        hold_valid;
-  gq_tx_beat_t hold_beat;
-  logic        hold_move;
-  logic        desc_ready;
-  gq_tx_desc_t desc_head;
-  logic        span_ready;
-  logic        desc_full;
-  logic        span_full;
+  logic                          pipe_push;
+  logic                          start;
+  logic                          done;
+  logic                          done_err;
+  gq_tx_info_t                   done_info;
+  logic                          hold_valid;
+  gq_tx_beat_t                   hold_beat;
+  logic                          hold_move;
+  logic                          desc_ready;
+  gq_tx_desc_t                   desc_head;
+  logic                          span_ready;
+  logic                          ts_ready;
+  logic                          note_ready;
+  logic                          span_full;
+  logic                          ts_full;
+  logic                          note_full;
+  logic                          fix_full;
+  logic        [QUEUE_CNT_W-1:0] span_count;
+  logic        [QUEUE_CNT_W-1:0] ts_count;
+  logic        [QUEUE_CNT_W-1:0] note_count;
+  logic        [QUEUE_CNT_W-1:0] fix_count;
+  logic                          ts_push;
 
   assign pipe_push = acc_valid && !acc_tmpl;
+  assign ts_push   = frame_push && !acc_tmpl;
 
   gq_tx_pipe u_pipe (
       .clk          (clk),
@@ -156,8 +171,12 @@ module gq_tx
       .room         (room),
       .span_push    (span_push),
       .span         (span),
-      .desc_push    (desc_push),
-      .desc         (desc),
+      .ts_push      (ts_push),
+      .ts           (frame_info.ts),
+      .note_push    (note_push),
+      .note         (note),
+      .fix_push     (fix_push),
+      .fix          (fix),
       .tx_out_tvalid(tx_out_tvalid),
       .tx_out_tready(tx_out_tready),
       .tx_out_tdata (tx_out_tdata),
@@ -174,8 +193,16 @@ module gq_tx
       .desc_ready   (desc_ready),
       .desc_head    (desc_head),
       .span_ready   (span_ready),
-      .desc_full    (desc_full),
-      .span_full    (span_full)
+      .ts_ready     (ts_ready),
+      .note_ready   (note_ready),
+      .span_full    (span_full),
+      .ts_full      (ts_full),
+      .note_full    (note_full),
+      .fix_full     (fix_full),
+      .span_count   (span_count),
+      .ts_count     (ts_count),
+      .note_count   (note_count),
+      .fix_count    (fix_count)
   );
 
   // Capture, events and counters
@@ -207,6 +234,7 @@ module gq_tx
   // Status used only by the checker
   logic unused_status;
   assign unused_status = ^{time_in.freq, frame_full, frame_empty, operand_stale, hold_valid, hold_beat,
-      hold_move, desc_ready, desc_head, span_ready, desc_full, span_full};
+      hold_move, desc_ready, desc_head, span_ready, ts_ready, note_ready, span_full, ts_full,
+      note_full, fix_full, span_count, ts_count, note_count, fix_count, tpl_parse_valid};
 
 endmodule

@@ -16,27 +16,48 @@ module gq_tx_chk
     input logic [TX_OUT_USER_W-1:0] tx_out_tuser,
     input logic                     inj_valid,
     input logic                     inj_ready,
+    input logic [       CORR_W-1:0] inj_delta,
     input logic                     tpl_valid,
+    input logic                     tpl_last,
+    input logic                     tpl_parse_valid,
     input logic                     mreq_valid,
     input logic                     evt_valid,
     input logic                     sync,
     input logic                     busy,
     input logic                     cur_inj,
     input logic                     acc_valid,
+    input logic                     acc_tmpl,
+    input logic                     acc_last,
+    input logic [       KEEP_W-1:0] acc_keep,
+    input logic [       BYTE_W-1:0] acc_last_byte,
     input logic                     frame_push,
     input logic                     frame_full,
+    input logic [  QUEUE_CNT_W-1:0] frame_count,
     input logic                     frame_empty,
     input logic                     parse_valid,
     input logic                     operand_stale,
-    input logic                     desc_push,
-    input logic                     desc_full,
+    input logic                     ts_push,
+    input logic                     ts_full,
+    input logic                     note_push,
+    input logic                     note_full,
+    input logic                     fix_push,
+    input logic                     fix_full,
+    input logic                     compute_s1,
+    input logic                     compute_s2,
     input logic                     span_push,
     input logic                     span_full,
+    input logic [  QUEUE_CNT_W-1:0] span_count,
+    input logic [  QUEUE_CNT_W-1:0] ts_count,
+    input logic [  QUEUE_CNT_W-1:0] note_count,
+    input logic [  QUEUE_CNT_W-1:0] fix_count,
     input logic                     skid_valid,
+    input logic [         D_TX-2:0] stage_valid,
     input logic                     hold_valid,
     input logic                     hold_last,
     input logic                     hold_move,
     input logic                     desc_ready,
+    input logic                     ts_ready,
+    input logic                     note_ready,
     input logic                     desc_corr_en,
     input logic                     desc_ts_en,
     input logic                     desc_csum_en,
@@ -103,17 +124,96 @@ module gq_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sync && !tx_in_tready |-> skid_valid || (busy && cur_inj) || (!busy && inj_valid));
 
+  // Beats keep tkeep as the last byte, which needs contiguous tkeep
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid && !acc_last |-> acc_keep == '1);
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid && acc_last |-> acc_keep[0] && (((acc_keep + 1'b1) & acc_keep) == '0));
+  a_keep_code :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid |-> last_byte_keep(
+      acc_last_byte
+  ) == acc_keep);
+  a_out_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_out_tvalid && !tx_out_tlast |-> tx_out_tkeep == '1);
+
+  // The frame queue holds the engine delta in DELTA_W bits
+  a_delta_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inj_valid && inj_ready && !busy |-> inj_delta == CORR_W'(signed'(inj_delta[DELTA_W-1:0])));
+
   // Queues never overflow or underflow
   a_frame_queue :
   assert property (@(posedge clk) disable iff (!rst_n) frame_push |-> !frame_full);
   a_frame_result :
   assert property (@(posedge clk) disable iff (!rst_n) parse_valid |-> !frame_empty);
-  a_desc_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> !desc_full);
+  a_ts_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_push |-> !ts_full);
   a_span_queue :
   assert property (@(posedge clk) disable iff (!rst_n) span_push |-> !span_full);
+  a_note_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) note_push |-> !note_full);
+  a_fix_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> !fix_full);
+  a_pop_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_move && hold_last |-> ts_ready && span_ready && note_ready && desc_ready);
   a_operand :
   assert property (@(posedge clk) disable iff (!rst_n) !operand_stale);
+
+  // The per-frame queues fill in the order ts, span, note, fix, and a frame
+  // whose ts is queued has its span queued in the next cycle
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fix_count <= note_count && note_count <= span_count && span_count <= ts_count);
+  a_span_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_count <= span_count + 1'b1);
+
+  // Every pipe frame gets one parse note, and every note one computed result
+  logic [QUEUE_CNT_W-1:0] tmpl_waiting_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tmpl_waiting_q <= '0;
+    else
+      tmpl_waiting_q <= tmpl_waiting_q + QUEUE_CNT_W'(frame_push && acc_tmpl)
+        - QUEUE_CNT_W'(tpl_parse_valid);
+  end
+
+  a_note_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ts_count - note_count == frame_count - tmpl_waiting_q);
+  a_fix_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      note_count - fix_count == QUEUE_CNT_W'(compute_s1) + QUEUE_CNT_W'(compute_s2));
+
+  // Every queued frame but a lone one keeps a beat in the stages ahead of the
+  // output register or in the skid beat, which sizes the queues
+  logic [QUEUE_CNT_W-1:0] occupied;
+
+  assign occupied = QUEUE_CNT_W'($countones(stage_valid)) + QUEUE_CNT_W'(skid_valid);
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_count <= 1 || ts_count <= occupied);
+
+  // A template meets its own parse result when its last beat comes out
+  logic [2:0] tpl_results_q;
+  logic       tpl_latest_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tpl_results_q <= '0;
+      tpl_latest_q  <= 1'b0;
+    end else begin
+      tpl_results_q <= tpl_results_q + 3'(tpl_parse_valid) - 3'(tpl_valid && tpl_last);
+      if (parse_valid) tpl_latest_q <= tpl_parse_valid;
+    end
+  end
+
+  a_tpl_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tpl_valid && tpl_last |-> (parse_valid ? tpl_parse_valid && tpl_results_q == '0 :
+                                 tpl_results_q == 3'd1 && tpl_latest_q));
 
   // Hold rule: the span of the head frame is known, the last beat waits for
   // the descriptor, and no rewrite lands in a beat that already left

@@ -2,9 +2,7 @@
 
 module gq_tx_csum
   import gq_tx_pkg::*;
-#(
-    localparam int unsigned FIRST_TERMS = 1 + CORR_WORDS + 2 * TS_WORDS
-) (
+(
     input  logic                         clk,
     input  logic [FIRST_TERMS-1:0][15:0] first_terms,
     input  logic [            1:0][15:0] lo_words,
@@ -18,16 +16,7 @@ module gq_tx_csum
   localparam logic [15:0] SAT_POS_SUM = 16'h7FFF;
   localparam logic [15:0] SAT_NEG_SUM = 16'h8000;
 
-  // End-around carry add, both carry outcomes computed at once
-  function automatic logic [15:0] ones_add(input logic [15:0] a, input logic [15:0] b);
-    logic [16:0] plain;
-    logic [15:0] plus_one;
-    plain    = {1'b0, a} + {1'b0, b};
-    plus_one = a + b + 16'd1;
-    return plain[16] ? plus_one : plain[15:0];
-  endfunction
-
-  // Stage 1: complement of the old checksum, old words and new timestamp words
+  // Stage 1: complement of the old checksum, old words and the new timestamp sum
   logic [15:0] first_sum;
   logic [15:0] first_carry;
   logic [15:0] s1_sum;

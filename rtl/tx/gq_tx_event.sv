@@ -103,40 +103,66 @@ module gq_tx_event
     report       = act_valid && ((act_sync && !insert_sync) || act.ts_req);
   end
 
+  // Register the fields once for both outputs. The store and the event queue
+  // read a record only while its valid is set.
+  logic                 out_sync_q;
+  logic                 out_ptp_q;
+  logic                 out_ts_valid_q;
+  logic   [EPOCH_W-1:0] out_epoch_q;
+  gq_ts_t               out_ts_q;
+  logic   [        3:0] out_msg_type_q;
+  logic   [        7:0] out_domain_q;
+  logic   [       15:0] out_seq_id_q;
+  logic   [       79:0] out_port_q;
+  logic   [       63:0] out_corr_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mreq_valid <= 1'b0;
-      mreq_req   <= '0;
       evt_valid  <= 1'b0;
-      evt_rec    <= '0;
     end else begin
       mreq_valid <= insert_sync || insert_dreq;
-      if (insert_sync || insert_dreq) begin
-        mreq_req             <= '0;
-        mreq_req.op          <= OP_TS_INSERT;
-        mreq_req.key.mcls    <= insert_sync ? CLS_SYNC_TX : CLS_DREQ_TX;
-        mreq_req.key.domain  <= act.domain;
-        mreq_req.key.port_id <= act.src_port;
-        mreq_req.key.seq_id  <= act.seq_id;
-        mreq_req.ts_valid    <= act_ts_valid;
-        mreq_req.epoch       <= act_epoch;
-        mreq_req.ts          <= act_ts;
-        mreq_req.corr        <= act.corr;
-      end
-      evt_valid <= report;
-      if (report) begin
-        evt_rec          <= '0;
-        evt_rec.kind     <= EV_TX_TIMESTAMP;
-        evt_rec.ts_valid <= act_ts_valid;
-        evt_rec.epoch    <= act_epoch;
-        evt_rec.ts       <= act_ts;
-        if (act.cls.ptp) begin
-          evt_rec.msg_type <= act.cls.msg_type;
-          evt_rec.domain   <= act.domain;
-          evt_rec.seq_id   <= act.seq_id;
-          evt_rec.port_id  <= act.src_port;
-        end
-      end
+      evt_valid  <= report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert_sync || insert_dreq || report) begin
+      out_sync_q     <= insert_sync;
+      out_ptp_q      <= act.cls.ptp;
+      out_ts_valid_q <= act_ts_valid;
+      out_epoch_q    <= act_epoch;
+      out_ts_q       <= act_ts;
+      out_msg_type_q <= act.cls.msg_type;
+      out_domain_q   <= act.domain;
+      out_seq_id_q   <= act.seq_id;
+      out_port_q     <= act.src_port;
+      out_corr_q     <= act.corr;
+    end
+  end
+
+  always_comb begin
+    mreq_req             = '0;
+    mreq_req.op          = OP_TS_INSERT;
+    mreq_req.key.mcls    = out_sync_q ? CLS_SYNC_TX : CLS_DREQ_TX;
+    mreq_req.key.domain  = out_domain_q;
+    mreq_req.key.port_id = out_port_q;
+    mreq_req.key.seq_id  = out_seq_id_q;
+    mreq_req.ts_valid    = out_ts_valid_q;
+    mreq_req.epoch       = out_epoch_q;
+    mreq_req.ts          = out_ts_q;
+    mreq_req.corr        = out_corr_q;
+
+    evt_rec              = '0;
+    evt_rec.kind         = EV_TX_TIMESTAMP;
+    evt_rec.ts_valid     = out_ts_valid_q;
+    evt_rec.epoch        = out_epoch_q;
+    evt_rec.ts           = out_ts_q;
+    if (out_ptp_q) begin
+      evt_rec.msg_type = out_msg_type_q;
+      evt_rec.domain   = out_domain_q;
+      evt_rec.seq_id   = out_seq_id_q;
+      evt_rec.port_id  = out_port_q;
     end
   end
 

@@ -1,17 +1,19 @@
 // Small FIFO with a registered head
 
 module gq_tx_hfifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 4
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned TOTAL_W = $clog2(DEPTH + 2)
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             push,
-    input  logic [WIDTH-1:0] push_data,
-    input  logic             pop,
-    output logic             head_valid,
-    output logic [WIDTH-1:0] head,
-    output logic             full
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push,
+    input  logic [  WIDTH-1:0] push_data,
+    input  logic               pop,
+    output logic               head_valid,
+    output logic [  WIDTH-1:0] head,
+    output logic               full,
+    output logic [TOTAL_W-1:0] count
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
@@ -57,7 +59,6 @@ module gq_tx_hfifo #(
     if (head_load) head <= rest_pop ? rest_head : push_data;
   end
 
-  logic unused_count;
-  assign unused_count = ^rest_count;
+  assign count = TOTAL_W'(head_valid) + TOTAL_W'(rest_count);
 
 endmodule

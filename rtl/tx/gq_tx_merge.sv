@@ -22,6 +22,7 @@ module gq_tx_merge
     output logic                        acc_valid,
     output logic                        acc_tmpl,
     output gq_tx_beat_t                 acc_beat,
+    output logic           [KEEP_W-1:0] acc_keep,
     output logic                        frame_push,
     output gq_tx_frame_t                frame_info,
     output logic                        parse_valid,
@@ -85,22 +86,28 @@ module gq_tx_merge
   assign acc_valid    = tx_acc || inj_acc;
   assign acc_tmpl     = busy_q ? cur_tmpl_q : tx_acc && tx_in_tuser.tmpl;
 
+  assign acc_keep     = inj_acc ? inj_keep : tx_in_tkeep;
+
   always_comb begin
-    acc_beat.data = inj_acc ? inj_data : tx_in_tdata;
-    acc_beat.keep = inj_acc ? inj_keep : tx_in_tkeep;
-    acc_beat.last = inj_acc ? inj_last : tx_in_tlast;
-    acc_beat.err  = tx_acc && tx_in_tlast && tx_in_tuser.err;
-    acc_beat.idx  = first ? '0 : idx_q;
+    acc_beat.data      = inj_acc ? inj_data : tx_in_tdata;
+    acc_beat.last_byte = keep_last_byte(acc_keep);
+    acc_beat.last      = inj_acc ? inj_last : tx_in_tlast;
+    acc_beat.err       = tx_acc && tx_in_tlast && tx_in_tuser.err;
+    acc_beat.idx       = first ? '0 : idx_q;
   end
 
   // Frame facts for the rewrite
   assign frame_push = acc_valid && first;
 
+  // Pass the engine fields ungated to keep the handshake out of the timestamp
+  // sum. The rewrite reads them only for injected frames.
   always_comb begin
-    frame_info.tmpl   = acc_tmpl;
-    frame_info.inj    = inj_acc;
-    frame_info.ts_req = tx_acc && tx_in_tuser.ts_req;
-    frame_info.desc   = inj_acc ? inj_desc : '0;
+    frame_info.tmpl     = acc_tmpl;
+    frame_info.inj      = inj_acc;
+    frame_info.ts_req   = tx_acc && tx_in_tuser.ts_req;
+    frame_info.ts_write = inj_desc.ts_write;
+    frame_info.delta    = inj_desc.delta[DELTA_W-1:0];
+    frame_info.ts       = inj_desc.ts;
   end
 
   // Track frames at the acceptance point
@@ -136,10 +143,41 @@ module gq_tx_merge
     else if (acc_valid) parse_done_q <= !acc_beat.last && (parse_done_q || parse_last);
   end
 
-  // Register the header bytes of each first beat
-  logic [8*HDR_BYTES-1:0] hdr_q;
-  logic                   hdr_fresh_q;
-  logic                   hdr_pipe_q;
+  // Compare the header fields of each first beat as they arrive, and register
+  // only the results
+  logic [8*HDR_BYTES-1:0]      hdr;
+  logic                        tag_outer;
+  logic                        tag_inner;
+  logic [            2:0]      stack_l2;
+  logic [            2:0]      stack_ip4;
+  logic [            2:0]      stack_ip6;
+  logic [            2:0][3:0] stack_ihl;
+
+  assign hdr = acc_beat.data[8*HDR_FIRST+:8*HDR_BYTES];
+
+  always_comb begin
+    for (int unsigned v = 0; v < 3; v++) begin
+      logic [15:0] ether_type;
+      ether_type = {hdr_byte(hdr, 12 + 4 * v), hdr_byte(hdr, 13 + 4 * v)};
+      stack_l2[v] = ether_type == ETH_PTP;
+      stack_ip4[v] = (ether_type == ETH_IPV4) && (hdr_byte(hdr, 23 + 4 * v) == IP_PROTO_UDP) &&
+          ((hdr_byte(hdr, 20 + 4 * v) & 8'h3F) == 8'h00) && (hdr_byte(hdr, 21 + 4 * v) == 8'h00);
+      stack_ip6[v] = (ether_type == ETH_IPV6) && (hdr_byte(hdr, 20 + 4 * v) == IP_PROTO_UDP);
+      stack_ihl[v] = hdr_byte(hdr, 14 + 4 * v) [3:0];
+    end
+
+    tag_outer = is_tpid({hdr_byte(hdr, 12), hdr_byte(hdr, 13)});
+    tag_inner = tag_outer && is_tpid({hdr_byte(hdr, 16), hdr_byte(hdr, 17)});
+  end
+
+  logic            hdr_fresh_q;
+  logic            hdr_pipe_q;
+  logic            tag_outer_q;
+  logic            tag_inner_q;
+  logic [2:0]      stack_l2_q;
+  logic [2:0]      stack_ip4_q;
+  logic [2:0]      stack_ip6_q;
+  logic [2:0][3:0] stack_ihl_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -152,45 +190,34 @@ module gq_tx_merge
   end
 
   always_ff @(posedge clk) begin
-    if (frame_push) hdr_q <= acc_beat.data[8*HDR_FIRST+:8*HDR_BYTES];
+    if (frame_push) begin
+      tag_outer_q <= tag_outer;
+      tag_inner_q <= tag_inner;
+      stack_l2_q  <= stack_l2;
+      stack_ip4_q <= stack_ip4;
+      stack_ip6_q <= stack_ip6;
+      stack_ihl_q <= stack_ihl;
+    end
   end
 
   // Decode the header stack as the parser does
-  logic                      tag_outer;
-  logic                      tag_inner;
-  logic [          1:0]      vlans;
-  logic [          2:0]      stack_l2;
-  logic [          2:0]      stack_ip4;
-  logic [          2:0]      stack_ip6;
-  logic [          2:0][3:0] stack_ihl;
-  logic                      dec_l2;
-  logic                      dec_ip4;
-  logic                      dec_ip6;
-  logic [          3:0]      dec_ihl;
-  logic [OFF_IDX_W-1:0]      off_idx;
-  logic [  REACH_W-1:0]      reach;
-  logic [  REACH_W-1:0]      first_byte;
-  logic [    IDX_W-1:0]      dec_end;
+  logic [          1:0] vlans;
+  logic                 dec_l2;
+  logic                 dec_ip4;
+  logic                 dec_ip6;
+  logic [          3:0] dec_ihl;
+  logic [OFF_IDX_W-1:0] off_idx;
+  logic [  REACH_W-1:0] reach;
+  logic [  REACH_W-1:0] first_byte;
+  logic [    IDX_W-1:0] dec_end;
 
   always_comb begin
-    for (int unsigned v = 0; v < 3; v++) begin
-      logic [15:0] ether_type;
-      ether_type = {hdr_byte(hdr_q, 12 + 4 * v), hdr_byte(hdr_q, 13 + 4 * v)};
-      stack_l2[v] = ether_type == ETH_PTP;
-      stack_ip4[v] = (ether_type == ETH_IPV4) && (hdr_byte(hdr_q, 23 + 4 * v) == IP_PROTO_UDP) && (
-          (hdr_byte(hdr_q, 20 + 4 * v) & 8'h3F) == 8'h00) && (hdr_byte(hdr_q, 21 + 4 * v) == 8'h00);
-      stack_ip6[v] = (ether_type == ETH_IPV6) && (hdr_byte(hdr_q, 20 + 4 * v) == IP_PROTO_UDP);
-      stack_ihl[v] = hdr_byte(hdr_q, 14 + 4 * v) [3:0];
-    end
+    vlans   = tag_inner_q ? 2'd2 : (tag_outer_q ? 2'd1 : 2'd0);
 
-    tag_outer = is_tpid({hdr_byte(hdr_q, 12), hdr_byte(hdr_q, 13)});
-    tag_inner = tag_outer && is_tpid({hdr_byte(hdr_q, 16), hdr_byte(hdr_q, 17)});
-    vlans = tag_inner ? 2'd2 : (tag_outer ? 2'd1 : 2'd0);
-
-    dec_l2 = stack_l2[vlans];
-    dec_ip4 = stack_ip4[vlans];
-    dec_ip6 = stack_ip6[vlans];
-    dec_ihl = (stack_ihl[vlans] < IHL_MIN) ? IHL_MIN : stack_ihl[vlans];
+    dec_l2  = stack_l2_q[vlans];
+    dec_ip4 = stack_ip4_q[vlans];
+    dec_ip6 = stack_ip6_q[vlans];
+    dec_ihl = (stack_ihl_q[vlans] < IHL_MIN) ? IHL_MIN : stack_ihl_q[vlans];
 
     off_idx = '0;
     if (dec_l2) off_idx = OFF_IDX_W'(3) + OFF_IDX_W'(vlans);
@@ -208,8 +235,9 @@ module gq_tx_merge
 
   assign span_push = hdr_fresh_q && hdr_pipe_q;
 
-  logic unused_lanes;
-  assign unused_lanes = ^{reach[4:0], first_byte[4:0]};
+  // The engine delta is a sign-extended 17-bit value
+  logic unused_bits;
+  assign unused_bits = ^{reach[4:0], first_byte[4:0], inj_desc.delta[CORR_W-1:DELTA_W]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) parse_end_q <= IDX_MAX;

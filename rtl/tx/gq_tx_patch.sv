@@ -36,7 +36,7 @@ module gq_tx_patch
       for (int unsigned k = 0; k < CORR_WORDS; k++) begin
         if (desc.corr_en && pos == POS_W'(HW_CORR + k)) begin
           hit  = 1'b1;
-          pick = pick | desc.info.corr[63-16*k-:16];
+          pick = pick | desc.corr[63-16*k-:16];
         end
       end
       for (int unsigned k = 0; k < TS_WORDS; k++) begin

@@ -11,8 +11,12 @@ module gq_tx_pipe
     output logic                            room,
     input  logic                            span_push,
     input  gq_tx_span_t                     span,
-    input  logic                            desc_push,
-    input  gq_tx_desc_t                     desc,
+    input  logic                            ts_push,
+    input  gq_ptp_ts_t                      ts,
+    input  logic                            note_push,
+    input  gq_tx_note_t                     note,
+    input  logic                            fix_push,
+    input  gq_tx_fix_t                      fix,
     output logic                            tx_out_tvalid,
     input  logic                            tx_out_tready,
     output logic        [       DATA_W-1:0] tx_out_tdata,
@@ -29,50 +33,51 @@ module gq_tx_pipe
     output logic                            desc_ready,
     output gq_tx_desc_t                     desc_head,
     output logic                            span_ready,
-    output logic                            desc_full,
-    output logic                            span_full
+    output logic                            ts_ready,
+    output logic                            note_ready,
+    output logic                            span_full,
+    output logic                            ts_full,
+    output logic                            note_full,
+    output logic                            fix_full,
+    output logic        [  QUEUE_CNT_W-1:0] span_count,
+    output logic        [  QUEUE_CNT_W-1:0] ts_count,
+    output logic        [  QUEUE_CNT_W-1:0] note_count,
+    output logic        [  QUEUE_CNT_W-1:0] fix_count
 );
 
   localparam int unsigned STAGES = D_TX;
   localparam int unsigned HOLD = STAGES - 2;
-  localparam int unsigned DESC_W = $bits(gq_tx_desc_t);
   localparam int unsigned SPAN_W = $bits(gq_tx_span_t);
+  localparam int unsigned PTP_TS_W = $bits(gq_ptp_ts_t);
+  localparam int unsigned NOTE_W = $bits(gq_tx_note_t);
+  localparam int unsigned FIX_W = $bits(gq_tx_fix_t);
 
   // Skid register, so that tx_in_tready comes from flops
-  logic                     skid_valid_q;
-  gq_tx_beat_t              skid_q;
+  logic                       skid_valid_q;
+  gq_tx_beat_t                skid_q;
 
   // Beat stages, the last one drives tx_out
-  logic        [STAGES-1:0] valid_q;
-  gq_tx_beat_t              beat_q         [STAGES];
-  logic        [STAGES-1:0] free;
-  gq_tx_beat_t              in_beat;
-  logic                     in_valid;
-  logic                     out_free;
-  logic                     move;
-  logic                     may_leave;
-  logic                     first_q;
-  gq_tx_info_t              info_q;
+  logic        [  STAGES-1:0] valid_q;
+  gq_tx_beat_t                beat_q         [STAGES];
+  logic        [  STAGES-1:0] free;
+  gq_tx_beat_t                in_beat;
+  logic                       in_valid;
+  logic                       out_free;
+  logic                       move;
+  logic                       may_leave;
+  logic                       first_q;
+  gq_tx_info_t                info_q;
 
-  // Rewrite descriptors and early-leave spans, one per frame
-  logic        [DESC_W-1:0] desc_head_bits;
-  logic        [SPAN_W-1:0] span_head_bits;
-  gq_tx_span_t              span_head;
-  logic                     frame_moved;
-
-  gq_tx_hfifo #(
-      .WIDTH(DESC_W),
-      .DEPTH(DESC_Q_DEPTH - 1)
-  ) u_desc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (desc_push),
-      .push_data (desc),
-      .pop       (frame_moved),
-      .head_valid(desc_ready),
-      .head      (desc_head_bits),
-      .full      (desc_full)
-  );
+  // Per-frame queues, pushed as each part becomes known and popped together
+  // when the last beat moves to the output register
+  logic        [  SPAN_W-1:0] span_head_bits;
+  logic        [PTP_TS_W-1:0] ts_head_bits;
+  logic        [  NOTE_W-1:0] note_head_bits;
+  logic        [   FIX_W-1:0] fix_head_bits;
+  gq_tx_span_t                span_head;
+  gq_tx_note_t                note_head;
+  gq_tx_fix_t                 fix_head;
+  logic                       frame_moved;
 
   gq_tx_hfifo #(
       .WIDTH(SPAN_W),
@@ -85,11 +90,69 @@ module gq_tx_pipe
       .pop       (frame_moved),
       .head_valid(span_ready),
       .head      (span_head_bits),
-      .full      (span_full)
+      .full      (span_full),
+      .count     (span_count)
   );
 
-  assign desc_head = gq_tx_desc_t'(desc_head_bits);
+  gq_tx_hfifo #(
+      .WIDTH(PTP_TS_W),
+      .DEPTH(DESC_Q_DEPTH - 1)
+  ) u_ts (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ts_push),
+      .push_data (ts),
+      .pop       (frame_moved),
+      .head_valid(ts_ready),
+      .head      (ts_head_bits),
+      .full      (ts_full),
+      .count     (ts_count)
+  );
+
+  gq_tx_hfifo #(
+      .WIDTH(NOTE_W),
+      .DEPTH(DESC_Q_DEPTH - 1)
+  ) u_note (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (note_push),
+      .push_data (note),
+      .pop       (frame_moved),
+      .head_valid(note_ready),
+      .head      (note_head_bits),
+      .full      (note_full),
+      .count     (note_count)
+  );
+
+  gq_tx_hfifo #(
+      .WIDTH(FIX_W),
+      .DEPTH(DESC_Q_DEPTH - 1)
+  ) u_fix (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (fix_push),
+      .push_data (fix),
+      .pop       (frame_moved),
+      .head_valid(desc_ready),
+      .head      (fix_head_bits),
+      .full      (fix_full),
+      .count     (fix_count)
+  );
+
   assign span_head = gq_tx_span_t'(span_head_bits);
+  assign note_head = gq_tx_note_t'(note_head_bits);
+  assign fix_head  = gq_tx_fix_t'(fix_head_bits);
+
+  // The rewrite of the head frame is final once its computed fields arrive
+  always_comb begin
+    desc_head.corr_en = fix_head.corr_en;
+    desc_head.ts_en   = note_head.ts_en;
+    desc_head.csum_en = note_head.csum_en;
+    desc_head.off_idx = note_head.off_idx;
+    desc_head.ts      = gq_ptp_ts_t'(ts_head_bits);
+    desc_head.csum    = fix_head.csum;
+    desc_head.corr    = fix_head.corr;
+  end
 
   // A beat ahead of the first changed beat leaves without waiting for the parse.
   // The last beat always waits, because the frame events need the parse result.
@@ -159,14 +222,22 @@ module gq_tx_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (frame_moved) info_q <= desc_head.info;
+    if (frame_moved) begin
+      info_q.cls      <= note_head.cls;
+      info_q.two_step <= note_head.two_step;
+      info_q.domain   <= note_head.domain;
+      info_q.seq_id   <= note_head.seq_id;
+      info_q.src_port <= note_head.src_port;
+      info_q.corr     <= fix_head.corr;
+      info_q.ts_req   <= note_head.ts_req;
+    end
   end
 
   // Output port
   // Drop valid at once in reset, so the MAC takes no beat at the resetting edge
   assign tx_out_tvalid = rst_n && valid_q[STAGES-1];
   assign tx_out_tdata  = beat_q[STAGES-1].data;
-  assign tx_out_tkeep  = beat_q[STAGES-1].keep;
+  assign tx_out_tkeep  = last_byte_keep(beat_q[STAGES-1].last_byte);
   // Gate the flags with valid, because the output stage data flops have no reset
   assign tx_out_tlast  = tx_out_tvalid && beat_q[STAGES-1].last;
   assign tx_out_tuser  = TX_OUT_USER_W'(tx_out_tvalid && beat_q[STAGES-1].err);

@@ -8,7 +8,6 @@ module gq_tx_tpl
     input  logic                     rst_n,
     input  logic                     push,
     input  gq_tx_beat_t              push_beat,
-    input  logic                     parse_valid,
     input  gq_parse_t                parse,
     output logic                     tpl_valid,
     output logic        [DATA_W-1:0] tpl_data,
@@ -19,9 +18,11 @@ module gq_tx_tpl
 );
 
   // Delay the beats by the parser latency, so the last one meets its result
-  logic        [PARSE_LAT-1:0] valid_q;
-  gq_tx_beat_t                 beat_q  [PARSE_LAT];
-  gq_parse_t                   parse_q;
+  logic [PARSE_LAT-1:0]             valid_q;
+  logic [PARSE_LAT-1:0][DATA_W-1:0] data_q;
+  logic [PARSE_LAT-1:0][BYTE_W-1:0] last_byte_q;
+  logic [PARSE_LAT-1:0]             last_q;
+  logic [PARSE_LAT-1:0]             err_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= '0;
@@ -29,23 +30,24 @@ module gq_tx_tpl
   end
 
   always_ff @(posedge clk) begin
-    beat_q[0] <= push_beat;
-    for (int unsigned s = 1; s < PARSE_LAT; s++) beat_q[s] <= beat_q[s-1];
-  end
-
-  // A cut template has its result before its last beat, so hold it
-  always_ff @(posedge clk) begin
-    if (parse_valid) parse_q <= parse;
+    data_q      <= {data_q[PARSE_LAT-2:0], push_beat.data};
+    last_byte_q <= {last_byte_q[PARSE_LAT-2:0], push_beat.last_byte};
+    last_q      <= {last_q[PARSE_LAT-2:0], push_beat.last};
+    err_q       <= {err_q[PARSE_LAT-2:0], push_beat.err};
   end
 
   assign tpl_valid = valid_q[PARSE_LAT-1];
-  assign tpl_data  = beat_q[PARSE_LAT-1].data;
-  assign tpl_keep  = beat_q[PARSE_LAT-1].keep;
-  assign tpl_last  = beat_q[PARSE_LAT-1].last;
-  assign tpl_err   = beat_q[PARSE_LAT-1].err;
-  assign tpl_parse = parse_valid ? parse : parse_q;
+  assign tpl_data  = data_q[PARSE_LAT-1];
+  assign tpl_keep  = last_byte_keep(last_byte_q[PARSE_LAT-1]);
+  assign tpl_last  = last_q[PARSE_LAT-1];
+  assign tpl_err   = err_q[PARSE_LAT-1];
+
+  // The parser holds each result until the next one, and the next frame ends
+  // at least one cycle after the last template beat, so the template still
+  // sees its own result when its last beat comes out.
+  assign tpl_parse = parse;
 
   logic unused_idx;
-  assign unused_idx = ^beat_q[PARSE_LAT-1].idx;
+  assign unused_idx = ^push_beat.idx;
 
 endmodule
