@@ -189,9 +189,11 @@ module gq_tx_chk
 
   // Every queued frame but a lone one keeps a beat in the stages ahead of the
   // output register or in the skid beat, which sizes the queues
-  logic [QUEUE_CNT_W-1:0] occupied;
+  localparam int unsigned SLOT_CNT_W = $clog2(D_TX + 1);
 
-  assign occupied = QUEUE_CNT_W'($countones(stage_valid)) + QUEUE_CNT_W'(skid_valid);
+  logic [SLOT_CNT_W-1:0] occupied;
+
+  assign occupied = SLOT_CNT_W'($countones(stage_valid)) + SLOT_CNT_W'(skid_valid);
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ts_count <= 1 || ts_count <= occupied);
