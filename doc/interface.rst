@@ -504,7 +504,12 @@ Buffer occupancy is counted at the start of a cycle, before that cycle's
 with ``tlast`` and the error flag set and ends its frame on ``rx_out``, even
 when it is the frame's own last beat. The later beats of that frame are
 discarded. A frame whose first beat enters while 64 beats are held is
-discarded whole. Each cut or discarded frame increments ``CNT_RX_OVERFLOW``
+discarded whole. The buffer also keeps the sideband of at most 32 frames, one
+for each frame whose last beat it holds, so a frame whose first beat enters
+while the last beats of 32 frames are held is discarded whole as well. Unless
+the buffer holds frames of one beat, such as frames cut at their first beat,
+this limit can act only while 63 beats are held, and it then discards a frame
+that the beat limit would have cut to one beat. Each cut or discarded frame increments ``CNT_RX_OVERFLOW``
 once and sets ``STATUS.rx_overflow``. The new last beat of a cut frame
 carries the frame's timestamp, but its classification reads as not PTP
 (``encap`` 3, all other classification fields zero), because the cut comes
@@ -561,7 +566,8 @@ Each frame is counted once at its last beat on ``rx_in``: ``CNT_RX_FRAMES``
 always, ``CNT_RX_ERRORED`` with the MAC error flag, otherwise
 ``CNT_RX_MALFORMED`` for a malformed PTP frame, or ``CNT_RX_PTP`` and one of
 ``CNT_RX_SYNC``, ``CNT_RX_DELAY_REQ``, ``CNT_RX_FOLLOW_UP``,
-``CNT_RX_DELAY_RESP`` or ``CNT_RX_OTHER_PTP`` for a good PTP frame.
+``CNT_RX_DELAY_RESP`` or ``CNT_RX_OTHER_PTP`` for a good PTP frame. The
+ingress path sends no event records.
 
 Egress path
 -----------

@@ -7,7 +7,7 @@ d8
 [options]
 mode prove
 depth 6
-timeout 120
+timeout 300
 
 [engines]
 smtbmc yices

@@ -24,7 +24,7 @@ module gq_rx
 );
 
   localparam int unsigned BUF_DEPTH = 64;
-  localparam int unsigned HELD_W = $clog2(BUF_DEPTH + 1);
+  localparam int unsigned BUF_FRAMES = BUF_DEPTH / 2;
 
   // The last beat picks up the capture and the parse result in fixed cycles
   if (D_RX != CAPTURE_LAT || PARSE_LAT + 1 != D_RX) begin : g_latency_check
@@ -40,13 +40,9 @@ module gq_rx
   } beat_t;
 
   typedef struct packed {
-    gq_rx_out_user_t   user;
-    logic              last;
     logic [KEEP_W-1:0] keep;
     logic [DATA_W-1:0] data;
-  } word_t;
-
-  localparam int unsigned WORD_W = $bits(word_t);
+  } payload_t;
 
   typedef struct packed {
     gq_class_t   cls;
@@ -63,6 +59,11 @@ module gq_rx
     logic [EPOCH_W-1:0] epoch;
     gq_ts_t             ts;
   } stamp_t;
+
+  typedef struct packed {
+    stamp_t    stamp;
+    gq_class_t cls;
+  } side_t;
 
   // Accept every beat, resync at a start mark after reset
   logic synced;
@@ -188,74 +189,74 @@ module gq_rx
 
   assign stamp = exit_beat.sof ? cap_stamp : stamp_q;
 
-  // Cut on overflow
-  logic      [HELD_W-1:0] held;
-  logic                   dropping;
-  logic                   fresh;
-  logic                   buf_push;
-  logic                   cut;
-  logic                   discard;
-  word_t                  buf_word;
-  word_t                  out_word;
-  gq_class_t              frame_cls;
-  logic                   rx_out_tvalid_int;
+  // Output buffer with overflow cut
+  logic            fresh;
+  logic            cut;
+  logic            overflow;
+  side_t           side;
+  payload_t        out_payload;
+  logic            out_last;
+  logic            out_err;
+  side_t           out_side;
+  gq_rx_out_user_t out_user;
+  payload_t        exit_payload;
+  logic            rx_out_tvalid_int;
 
+  assign exit_payload = '{keep: exit_beat.keep, data: exit_beat.data};
+
+  // A cut frame is not classified because its parse ends after the cut
   always_comb begin
-    buf_push  = exit_valid && !dropping && (held != HELD_W'(BUF_DEPTH));
-    cut       = buf_push && (held == HELD_W'(BUF_DEPTH - 1));
-    discard   = exit_valid && !dropping && (held == HELD_W'(BUF_DEPTH));
+    side = '{stamp: stamp, cls: frame.cls};
+    if (cut) side.cls = '{encap: ENCAP_NONE, default: '0};
+  end
 
-    // A cut frame is not classified because its parse ends after the cut
-    frame_cls = frame.cls;
-    if (cut) frame_cls = '{encap: ENCAP_NONE, default: '0};
+  always_ff @(posedge clk) begin
+    if (!rst_n) fresh <= 1'b1;
+    else if (exit_valid && exit_beat.last) fresh <= 1'b0;
+  end
 
-    buf_word = '{
-        user: '0,
-        last: exit_beat.last || cut,
-        keep: exit_beat.keep,
-        data: exit_beat.data
-    };
-    if (exit_beat.last || cut) begin
-      buf_word.user = '{
-          err: exit_beat.err || cut || fresh,
-          ts_valid: stamp.ts_valid,
-          epoch: stamp.epoch,
-          ts: stamp.ts,
-          cls: frame_cls
+  gq_rx_buf #(
+      .PAYLOAD_W($bits(payload_t)),
+      .SIDE_W   ($bits(side_t)),
+      .DEPTH    (BUF_DEPTH),
+      .FRAMES   (BUF_FRAMES)
+  ) u_buf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .beat_valid  (exit_valid),
+      .beat_payload(exit_payload),
+      .beat_last   (exit_beat.last),
+      .beat_err    (exit_beat.err || fresh),
+      .beat_side   (side),
+      .cut         (cut),
+      .overflow    (overflow),
+      .out_valid   (rx_out_tvalid_int),
+      .out_ready   (rx_out_tready),
+      .out_payload (out_payload),
+      .out_last    (out_last),
+      .out_err     (out_err),
+      .out_side    (out_side)
+  );
+
+  // Drive the sideband on last beats only
+  always_comb begin
+    out_user = '0;
+    if (out_last) begin
+      out_user = '{
+          err: out_err,
+          ts_valid: out_side.stamp.ts_valid,
+          epoch: out_side.stamp.epoch,
+          ts: out_side.stamp.ts,
+          cls: out_side.cls
       };
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dropping <= 1'b0;
-      fresh    <= 1'b1;
-    end else if (exit_valid) begin
-      if (dropping) dropping <= !exit_beat.last;
-      else if (cut || discard) dropping <= !exit_beat.last;
-      if (exit_beat.last) fresh <= 1'b0;
-    end
-  end
-
-  gq_rx_buf #(
-      .WIDTH(WORD_W),
-      .DEPTH(BUF_DEPTH)
-  ) u_buf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (buf_push),
-      .in_word  (buf_word),
-      .held     (held),
-      .out_valid(rx_out_tvalid_int),
-      .out_ready(rx_out_tready),
-      .out_word (out_word)
-  );
-
   assign rx_out_tvalid = rx_out_tvalid_int && rst_n;
-  assign rx_out_tdata  = out_word.data;
-  assign rx_out_tkeep  = out_word.keep;
-  assign rx_out_tlast  = out_word.last;
-  assign rx_out_tuser  = out_word.user;
+  assign rx_out_tdata  = out_payload.data;
+  assign rx_out_tkeep  = out_payload.keep;
+  assign rx_out_tlast  = out_last;
+  assign rx_out_tuser  = out_user;
 
   // Match request of a good frame
   logic     frame_good;
@@ -335,7 +336,7 @@ module gq_rx
         endcase
       end
     end
-    if (cut || discard) count[CNT_RX_OVERFLOW] = 1'b1;
+    if (overflow) count[CNT_RX_OVERFLOW] = 1'b1;
   end
 
   always_ff @(posedge clk) begin

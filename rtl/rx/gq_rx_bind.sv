@@ -15,20 +15,27 @@ bind gq_rx gq_rx_chk u_chk (
     .exit_sof      (exit_beat.sof),
     .exit_last     (exit_beat.last),
     .cut           (cut),
-    .discard       (discard),
-    .dropping      (dropping),
-    .buf_push      (buf_push),
+    .overflow      (overflow),
     .mreq_valid    (mreq.valid),
     .count_frames  (evt.count[CNT_RX_FRAMES]),
     .count_overflow(evt.count[CNT_RX_OVERFLOW])
 );
 
 bind gq_rx_buf gq_rx_buf_chk #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .PAYLOAD_W(PAYLOAD_W),
+    .SIDE_W   (SIDE_W),
+    .DEPTH    (DEPTH),
+    .FRAMES   (FRAMES)
 ) u_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .beat_valid  (beat_valid),
+    .beat_payload(beat_payload),
+    .beat_last   (beat_last),
+    .beat_err    (beat_err),
+    .beat_side   (beat_side),
+    .cut         (cut),
+    .overflow    (overflow),
     .in_valid    (in_valid),
     .held        (held),
     .head_count  (head_count),
@@ -36,7 +43,10 @@ bind gq_rx_buf gq_rx_buf_chk #(
     .read_pending(read_pending),
     .read_go     (read_go),
     .to_ram      (to_ram),
+    .frame_count (frame_count),
     .out_valid   (out_valid),
     .out_ready   (out_ready),
-    .out_word    (out_word)
+    .out_word    (out_word),
+    .out_last    (out_last),
+    .out_side    (out_side)
 );

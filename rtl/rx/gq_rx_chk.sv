@@ -17,9 +17,7 @@ module gq_rx_chk
     input logic                     exit_sof,
     input logic                     exit_last,
     input logic                     cut,
-    input logic                     discard,
-    input logic                     dropping,
-    input logic                     buf_push,
+    input logic                     overflow,
     input logic                     mreq_valid,
     input logic                     count_frames,
     input logic                     count_overflow
@@ -46,15 +44,13 @@ module gq_rx_chk
   a_user_last_only :
   assert property (disable iff (!rst_n) rx_out_tvalid && !rx_out_tlast |-> rx_out_tuser == '0);
 
-  // Overflow rules
-  a_discard_whole :
-  assert property (disable iff (!rst_n) discard |-> exit_sof);
-  a_cut_once :
-  assert property (disable iff (!rst_n) cut |-> !discard && buf_push);
-  a_drop_rest :
-  assert property (disable iff (!rst_n) dropping && exit_valid |-> !buf_push);
+  // Overflow is counted once per cut or discarded frame
+  a_cut_counted :
+  assert property (disable iff (!rst_n) cut |-> overflow);
   a_overflow_count :
-  assert property (disable iff (!rst_n) count_overflow == $past(cut || discard));
+  assert property (disable iff (!rst_n) count_overflow == $past(overflow));
+  a_overflow_at_exit :
+  assert property (disable iff (!rst_n) overflow |-> exit_valid);
 
   // One request and one frame count per frame end
   a_request_at_end :
