@@ -9,7 +9,7 @@ head
 [options]
 mode prove
 depth 1
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices

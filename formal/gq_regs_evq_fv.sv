@@ -42,6 +42,7 @@ module gq_regs_evq_fv
   logic      [    BIT_W-1:0] track_bit;
   logic      [    REC_W-1:0] head_record;
   logic      [    REC_W-1:0] presented;
+  logic      [    REC_W-1:0] fields         [SOURCES];
 
   // Views into the design
   logic      [  SOURCES-1:0] src_full;
@@ -187,7 +188,7 @@ module gq_regs_evq_fv
         TRACK_IDLE: begin
           if (src_valid[track_src] && !src_full[track_src] && pick) begin
             track_q      <= TRACK_SOURCE;
-            track_data_q <= presented[track_bit];
+            track_data_q <= presented[track_bit] && fields[track_src][track_bit];
             track_spos_q <= src_count[track_src] - SRC_CNT_W'(src_grant[track_src]);
           end
         end
@@ -236,12 +237,28 @@ module gq_regs_evq_fv
       (track_q != TRACK_QUEUE || track_qpos_q < count) && track_q != 2'd3;
 
   // Place the tracked bit in its buffer word, its RAM word and the head, each word by a
-  // constant index to keep the solver away from wide muxes
+  // constant index to keep the solver away from wide muxes. A buffer word holds only the
+  // fields of its source and is spread back to record order, where other bits read zero.
   for (genvar s = 0; s < SOURCES; s++) begin : g_src_words
+    localparam logic [REC_W-1:0] FIELDS = REC_W'(evq_source_fields(s) >> RESERVED_W);
+
+    assign fields[s] = FIELDS;
+
     for (genvar a = 0; a < SRC_DEPTH; a++) begin : g_word
+      logic [REC_W-1:0] record;
+
+      for (genvar b = 0; b < REC_W; b++) begin : g_bit
+        if (FIELDS[b]) begin : g_field
+          localparam int unsigned INDEX = $countones(FIELDS & ((REC_W'(1) << b) - 1'b1));
+          assign record[b] = u_dut.g_src[s].u_fifo.mem[a][INDEX];
+        end else begin : g_zero
+          assign record[b] = 1'b0;
+        end
+      end
+
       assign src_word_ok[s][a] = !(track_q == TRACK_SOURCE && track_src == SRC_W'(s) &&
           src_rd_ptr[s] + SRC_PTR_W'(track_spos_q) == SRC_PTR_W'(a)) ||
-          u_dut.g_src[s].u_fifo.mem[a][track_bit] == track_data_q;
+          record[track_bit] == track_data_q;
     end
   end
 

@@ -202,14 +202,48 @@ module gq_regs_unit_tb;
     next_cycle(1);
   endtask
 
-  // A record with its source and serial number in fields a source would fill
+  // Fields that each source fills, from the record descriptions of the specification
+  function automatic logic [255:0] source_fields(int source);
+    logic [255:0] kind, mcls, stamp, slot, msg_type, key;
+    kind = '0;
+    kind[255:252] = '1;
+    mcls = '0;
+    mcls[251:250] = '1;
+    stamp = '0;
+    stamp[249:245] = '1;
+    stamp[132:23] = '1;
+    slot = '0;
+    slot[244:241] = '1;
+    msg_type = '0;
+    msg_type[240:237] = '1;
+    key = '0;
+    key[236:133] = '1;
+    case (source)
+      0: return kind | stamp;
+      2: return kind | stamp | msg_type | key;
+      3: return kind | mcls | stamp | slot | key;
+      4: return kind | slot | msg_type | key;
+      5: return kind | stamp;
+      // the ingress path sends no records, and its buffer keeps only the kind
+      default: return kind;
+    endcase
+  endfunction
+
+  // A record with random values in the fields that its source fills
   function automatic logic [255:0] make_record(int source, int serial);
     logic [255:0] rec;
-    rec = {rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()};
+    rec = {rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd(), rnd()} & source_fields(source);
     rec[255:252] = 4'(1 + (serial % 10));
-    rec[236:229] = 8'(source);
-    rec[228:213] = 16'(serial);
     return rec;
+  endfunction
+
+  // Name the source whose next records hold this one, skipping dropped records
+  function automatic int source_of(logic [255:0] rec,
+                                   const ref logic [255:0] presented[SOURCES][$]);
+    for (int s = 0; s < SOURCES; s++) begin
+      foreach (presented[s][i]) if (visible(presented[s][i]) === rec) return s;
+    end
+    return SOURCES;
   endfunction
 
   function automatic logic [255:0] visible(logic [255:0] rec);
@@ -419,7 +453,7 @@ module gq_regs_unit_tb;
     for (int k = 0; k < 18; k++) begin
       int s;
       read_record(rec);
-      s = rec[236:229];
+      s = source_of(rec, presented);
       gq_report::check(s < SOURCES && presented[s].size() > 0 && rec === visible(presented[s][0]),
                        $sformatf("record %0d %064x is not the next of its source", k, rec));
       if (s < SOURCES && presented[s].size() > 0) void'(presented[s].pop_front());
@@ -460,7 +494,7 @@ module gq_regs_unit_tb;
     while (total > 0) begin
       int s;
       read_record(rec);
-      s = rec[236:229];
+      s = source_of(rec, presented);
       // records of one source keep their order, dropped ones leave gaps
       while (s < SOURCES && presented[s].size() > 0 && visible(
           presented[s][0]

@@ -308,6 +308,36 @@ package gq_pkg;
   localparam int unsigned EVQ_DEPTH = 64;
   localparam int unsigned EVQ_SRC_DEPTH = 4;
 
+  // Event queue sources in round-robin order, and the record fields that each fills
+  typedef enum int unsigned {
+    EVQ_SRC_TOD,
+    EVQ_SRC_RX,
+    EVQ_SRC_TX,
+    EVQ_SRC_MATCH,
+    EVQ_SRC_FUP,
+    EVQ_SRC_SERVO
+  } gq_evq_source_e;
+
+  function automatic gq_event_t evq_source_fields(int unsigned source);
+    gq_event_t fields;
+    fields      = '0;
+    fields.kind = gq_event_e'('1);
+    if (source inside {EVQ_SRC_TOD, EVQ_SRC_TX, EVQ_SRC_MATCH, EVQ_SRC_SERVO}) begin
+      fields.ts_valid = 1'b1;
+      fields.epoch    = '1;
+      fields.ts       = '1;
+    end
+    if (source == EVQ_SRC_MATCH) fields.mcls = gq_mclass_e'('1);
+    if (source inside {EVQ_SRC_MATCH, EVQ_SRC_FUP}) fields.slot = '1;
+    if (source inside {EVQ_SRC_TX, EVQ_SRC_FUP}) fields.msg_type = '1;
+    if (source inside {EVQ_SRC_TX, EVQ_SRC_MATCH, EVQ_SRC_FUP}) begin
+      fields.domain  = '1;
+      fields.seq_id  = '1;
+      fields.port_id = '1;
+    end
+    return fields;
+  endfunction
+
   // Statistics counters
   typedef enum int unsigned {
     CNT_RX_FRAMES,

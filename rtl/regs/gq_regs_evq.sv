@@ -45,23 +45,42 @@ module gq_regs_evq
   logic [  REC_W-1:0]                  ram_rd_data;
   logic [  REC_W-1:0]                  head_q;
 
-  // Source buffers
+  // Source buffers carry only the fields that their source fills
   for (genvar s = 0; s < SOURCES; s++) begin : g_src
+    localparam logic [REC_W-1:0] FIELDS = REC_W'(evq_source_fields(s) >> RESERVED_W);
+    localparam int unsigned FIELD_W = $countones(FIELDS);
+
+    logic [FIELD_W-1:0] push_fields;
+    logic [FIELD_W-1:0] pop_fields;
+    logic [  REC_W-1:0] record;
+
+    // Pack on entry and place each field back at the queue's write port
+    for (genvar b = 0; b < REC_W; b++) begin : g_bit
+      if (FIELDS[b]) begin : g_field
+        localparam int unsigned INDEX = $countones(FIELDS & ((REC_W'(1) << b) - 1'b1));
+        assign push_fields[INDEX] = src_rec[s][RESERVED_W+b];
+        assign record[b] = pop_fields[INDEX];
+      end else begin : g_zero
+        assign record[b] = 1'b0;
+      end
+    end
+
     gq_fifo #(
-        .WIDTH(REC_W),
+        .WIDTH(FIELD_W),
         .DEPTH(EVQ_SRC_DEPTH)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (src_valid[s]),
-        .push_data(src_rec[s][EVENT_W-1:RESERVED_W]),
+        .push_data(push_fields),
         .pop      (grant[s]),
-        .pop_data (fifo_data[s]),
+        .pop_data (pop_fields),
         .empty    (fifo_empty[s]),
         .full     (fifo_full[s]),
         .count    (fifo_count[s])
     );
 
+    assign fifo_data[s] = record;
     assign fifo_drop[s] = src_valid[s] && fifo_full[s];
   end
 

@@ -5,21 +5,24 @@ module gq_regs_evq_chk
 #(
     parameter  int unsigned SOURCES     = 6,
     localparam int unsigned COUNT_W     = $clog2(EVQ_DEPTH + 1),
-    localparam int unsigned SRC_COUNT_W = $clog2(EVQ_SRC_DEPTH + 1)
+    localparam int unsigned SRC_COUNT_W = $clog2(EVQ_SRC_DEPTH + 1),
+    localparam gq_event_t   BLANK       = '0,
+    localparam int unsigned RESERVED_W  = $bits(BLANK.reserved)
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic [SOURCES-1:0]                  src_valid,
-    input logic [SOURCES-1:0]                  fifo_empty,
-    input logic [SOURCES-1:0]                  fifo_full,
-    input logic [SOURCES-1:0][SRC_COUNT_W-1:0] fifo_count,
-    input logic [SOURCES-1:0]                  grant,
-    input logic [COUNT_W-1:0]                  count,
-    input logic                                write_req,
-    input logic                                write_act,
-    input logic                                pop_act,
-    input logic                                queue_drop,
-    input logic                                full
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic      [SOURCES-1:0]                  src_valid,
+    input gq_event_t [SOURCES-1:0]                  src_rec,
+    input logic      [SOURCES-1:0]                  fifo_empty,
+    input logic      [SOURCES-1:0]                  fifo_full,
+    input logic      [SOURCES-1:0][SRC_COUNT_W-1:0] fifo_count,
+    input logic      [SOURCES-1:0]                  grant,
+    input logic      [COUNT_W-1:0]                  count,
+    input logic                                     write_req,
+    input logic                                     write_act,
+    input logic                                     pop_act,
+    input logic                                     queue_drop,
+    input logic                                     full
 );
 
   // Queue occupancy
@@ -57,6 +60,15 @@ module gq_regs_evq_chk
 
   // Source buffers
   for (genvar s = 0; s < SOURCES; s++) begin : g_src
+    localparam logic [EVENT_W-1:0] OUTSIDE = ~evq_source_fields(
+        s
+    ) & {{(EVENT_W - RESERVED_W) {1'b1}}, {RESERVED_W{1'b0}}};
+
+    // A source fills only the fields that its buffer carries
+    a_fields_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        src_valid[s] |-> (src_rec[s] & OUTSIDE) == '0);
+
     a_depth :
     assert property (@(posedge clk) disable iff (!rst_n)
         fifo_count[s] <= SRC_COUNT_W'(EVQ_SRC_DEPTH));
