@@ -25,6 +25,9 @@ module gq_rx
 
   localparam int unsigned BUF_DEPTH = 64;
   localparam int unsigned BUF_FRAMES = BUF_DEPTH / 2;
+  localparam int unsigned RAM_TILE_W = 64;
+  localparam int unsigned BEAT_W = DATA_W + KEEP_W + 2;
+  localparam int unsigned TAG_W = (BEAT_W + RAM_TILE_W - 1) / RAM_TILE_W * RAM_TILE_W - BEAT_W;
 
   // The last beat picks up the capture and the parse result in fixed cycles
   if (D_RX != CAPTURE_LAT || PARSE_LAT + 1 != D_RX) begin : g_latency_check
@@ -39,7 +42,10 @@ module gq_rx
     logic [DATA_W-1:0] data;
   } beat_t;
 
+  // The low sideband bits fill the last 64-bit macro column of the beat RAM on each beat,
+  // so the sideband FIFO holds only the rest.
   typedef struct packed {
+    logic [TAG_W-1:0]  tag;
     logic [KEEP_W-1:0] keep;
     logic [DATA_W-1:0] data;
   } payload_t;
@@ -64,6 +70,8 @@ module gq_rx
     stamp_t    stamp;
     gq_class_t cls;
   } side_t;
+
+  localparam int unsigned QUEUED_W = $bits(side_t) - TAG_W;
 
   // Accept every beat, resync at a start mark after reset
   logic synced;
@@ -190,19 +198,20 @@ module gq_rx
   assign stamp = exit_beat.sof ? cap_stamp : stamp_q;
 
   // Output buffer with overflow cut
-  logic            fresh;
-  logic            cut;
-  logic            overflow;
-  side_t           side;
-  payload_t        out_payload;
-  logic            out_last;
-  logic            out_err;
-  side_t           out_side;
-  gq_rx_out_user_t out_user;
-  payload_t        exit_payload;
-  logic            rx_out_tvalid_int;
+  logic                           fresh;
+  logic                           cut;
+  logic                           overflow;
+  side_t                          side;
+  payload_t                       out_payload;
+  logic                           out_last;
+  logic                           out_err;
+  side_t                          out_side;
+  logic            [QUEUED_W-1:0] out_side_queued;
+  gq_rx_out_user_t                out_user;
+  payload_t                       exit_payload;
+  logic                           rx_out_tvalid_int;
 
-  assign exit_payload = '{keep: exit_beat.keep, data: exit_beat.data};
+  assign exit_payload = '{tag: side[TAG_W-1:0], keep: exit_beat.keep, data: exit_beat.data};
 
   // A cut frame is not classified because its parse ends after the cut
   always_comb begin
@@ -217,7 +226,7 @@ module gq_rx
 
   gq_rx_buf #(
       .PAYLOAD_W($bits(payload_t)),
-      .SIDE_W   ($bits(side_t)),
+      .SIDE_W   (QUEUED_W),
       .DEPTH    (BUF_DEPTH),
       .FRAMES   (BUF_FRAMES)
   ) u_buf (
@@ -227,7 +236,7 @@ module gq_rx
       .beat_payload(exit_payload),
       .beat_last   (exit_beat.last),
       .beat_err    (exit_beat.err || fresh),
-      .beat_side   (side),
+      .beat_side   (side[TAG_W+:QUEUED_W]),
       .cut         (cut),
       .overflow    (overflow),
       .out_valid   (rx_out_tvalid_int),
@@ -235,10 +244,12 @@ module gq_rx
       .out_payload (out_payload),
       .out_last    (out_last),
       .out_err     (out_err),
-      .out_side    (out_side)
+      .out_side    (out_side_queued)
   );
 
   // Drive the sideband on last beats only
+  assign out_side = {out_side_queued, out_payload.tag};
+
   always_comb begin
     out_user = '0;
     if (out_last) begin

@@ -87,8 +87,9 @@ module gq_rx_buf #(
     in_valid = beat_valid && !dropping && !discard;
     cut = in_valid && (held == CNT_W'(DEPTH - 1));
     overflow = cut || discard;
-    in_word = '{err: beat_err || cut, last: beat_last || cut, payload: beat_payload};
   end
+
+  assign in_word = '{err: beat_err || cut, last: beat_last || cut, payload: beat_payload};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
