@@ -157,7 +157,12 @@ when it enters, and the harness counts the words ahead of it. The word that
 leaves when the count reaches zero must be the tracked one, and because the
 choice is free, no word is lost, duplicated, reordered or changed. The event
 queue tracks one free bit position of the record instead of the whole record,
-which proves the same for every bit and keeps the solver fast. Properties
+which proves the same for every bit and keeps the solver fast. A source
+buffer of the event queue holds only the fields that its source fills, so a
+tracked bit outside them must leave as zero. The ingress buffer also follows
+the sideband of one frame end, counted in frame ends instead of beats, and
+compares the cut and discard decisions with a reference of the overflow rule
+kept in the harness. Properties
 named ``a_layout_*`` are lemmas that let the induction close, such as pointer
 relations and the place of the tracked word. The event queue proof is split
 into four layers, and each layer assumes the lemmas of the layers below it,
@@ -183,8 +188,10 @@ Harnesses
        in use
      - none
    * - ``gq_rx_buf``
-     - ``WIDTH`` 4, ``DEPTH`` 4 and 8 (the ingress path uses 64)
-     - no beat enters a full buffer, which the ingress overflow cut ensures
+     - ``PAYLOAD_W`` 2, ``SIDE_W`` 2, ``DEPTH`` 4 and 8 with ``FRAMES`` 2
+       and 4 (the ingress path uses 318-bit payloads, 95-bit sidebands, 64
+       beats and 32 frames)
+     - none
    * - ``gq_regs_evq``
      - as built, 6 sources with 4-record buffers and 64 records
      - no pop in the cycle after a pop, as APB ensures
@@ -234,17 +241,27 @@ the checker of the same block unless a file is given.
      - pass
      - ``gq_fifo_fv_chk``, same names
    * - ``gq_rx_buf``
+     - ``a_cut_rule``, ``a_overflow_count``
+     - a beat that enters while 63 beats are held ends its frame with
+       ``last`` and ``err`` set, the rest of that frame is discarded, a frame
+       that starts while 64 beats or ``FRAMES`` frame ends are held is
+       discarded whole, and each such frame is counted once
+     - proof, k = 6
+     - pass
+     - ``gq_rx_buf_chk``, same names
+   * - ``gq_rx_buf``
      - ``a_held_step``, ``a_held_max``
-     - the occupancy counts every beat in and out
+     - the occupancy counts every stored beat in and out
      - proof, k = 6
      - pass
      - ``gq_rx_buf_fv_chk`` and ``gq_rx_buf_chk``
    * - ``gq_rx_buf``
      - ``a_order``, ``a_tracked_held``
-     - every beat leaves once, in order and unchanged
+     - outside a cut every beat leaves once, in order and unchanged
      - proof, k = 6
      - pass
-     - ``gq_rx_buf_fv_chk``
+     - ``a_beat_order``, ``a_beat_count``, and ``gq_rx_buf_fv_chk`` for the
+       stored beats
    * - ``gq_rx_buf``
      - ``a_progress``, ``a_hold``
      - a held beat is always presented and holds until taken, so a beat
@@ -259,6 +276,14 @@ the checker of the same block unless a file is given.
      - proof, k = 6
      - pass
      - ``gq_rx_buf_fv_chk``
+   * - ``gq_rx_buf``
+     - ``a_side_order``, ``a_side_bypass``, ``a_frame_count``
+     - the sideband of every frame end leaves with that end beat, also when
+       the end beat passes an empty buffer, and at most ``FRAMES`` frame ends
+       are held
+     - proof, k = 6
+     - pass
+     - ``a_side_order``, ``a_frame_count``
    * - ``gq_regs_evq``
      - ``a_account``, ``a_quiet_account``
      - records presented equal records popped, queued, buffered and dropped
@@ -281,8 +306,9 @@ the checker of the same block unless a file is given.
      - ``a_record_kept_or_dropped``
    * - ``gq_regs_evq``
      - ``a_order``
-     - records of one source leave in order and unchanged, and the head
-       shows the oldest record in every cycle that does not follow a pop
+     - records of one source leave in order, unchanged in the fields of
+       their source and zero elsewhere, and the head shows the oldest record
+       in every cycle that does not follow a pop
      - proof, k = 1
      - pass
      - ``gq_regs_evq_fv_chk``, ``a_source_order`` and ``a_order``
@@ -399,6 +425,31 @@ as a bounded check, which gives a trace from reset.
    * - ``gq_rx_buf``
      - the empty buffer does not present the entering beat
      - ``a_bypass``
+   * - ``gq_rx_buf``
+     - the cut beat is not marked bad
+     - ``a_layout_word``, and ``a_order`` without the lemmas
+   * - ``gq_rx_buf``
+     - the frame limit is left out of the discard decision
+     - ``a_cut_rule``, ``a_overflow_count``
+   * - ``gq_rx_buf``
+     - a cut frame does not drop its later beats
+     - ``a_layout_cut``, and ``a_overflow_count`` without the lemmas
+   * - ``gq_rx_buf``
+     - the cut comes one beat early
+     - ``a_cut_rule``, ``a_overflow_count``
+   * - ``gq_rx_buf``
+     - a discarded frame is not counted
+     - ``a_overflow_count``
+   * - ``gq_rx_buf``
+     - the sideband of a frame end is written into the head entry
+     - ``a_layout_side`` (induction and bounded), and ``a_side_order``
+       without the lemmas
+   * - ``gq_rx_buf``
+     - a sideband entry is removed at every beat instead of every frame end
+     - ``a_frame_count``, ``a_layout_ends``
+   * - ``gq_rx_buf``
+     - the sideband does not pass an empty buffer
+     - ``a_side_bypass``
    * - ``gq_regs_evq``
      - a record that finds its source buffer full gets no drop pulse
      - ``a_account``
@@ -415,6 +466,19 @@ as a bounded check, which gives a trace from reset.
      - a record moving while the only record is popped does not reach the
        head
      - ``a_layout_head``, ``a_order``
+   * - ``gq_regs_evq``
+     - a source buffer stores each field one bit off
+     - ``a_layout_source``
+   * - ``gq_regs_evq``
+     - the write port places each field one bit off
+     - ``a_layout_queue``, ``a_layout_head``
+   * - ``gq_regs_evq``
+     - a bit outside the fields of its source passes from the input to the
+       queue
+     - ``a_layout_queue``, ``a_layout_head``
+   * - ``gq_regs_evq``
+     - the field table leaves out the slot of the match store's records
+     - ``a_fields_only`` in ``regs_unit_evq`` (simulation)
    * - ``gq_fup``
      - the next slot is picked from the free list before this cycle's
        changes
@@ -454,8 +518,11 @@ from reset, and only its arbiter is proven. About six requests reach their
 decision in 12 cycles, so a full store, the age-out of long-lived entries and
 long request sequences are covered only by simulation. A proof would need a
 lemma for every stage of the store's pipeline. The ingress buffer is proven
-at 4 and 8 beats, and its logic does not depend on the depth beyond the
-pointer width. The overflow cut in ``gq_rx`` that keeps the buffer from
-overflowing is not in a formal run, and ``a_no_push_full`` checks it in
-simulation. The template data of ``gq_fup`` is not checked, because its RAM
-output is left free.
+at 4 and 8 beats with 2 and 4 frame entries, and its logic does not depend
+on the sizes beyond the pointer widths. The error mark of the first frame
+after reset and the classification of a cut frame are set in ``gq_rx`` and
+are checked only in simulation. The event queue proof takes the fields that
+each source fills from ``evq_source_fields`` in ``gq_pkg``, the same table
+that sizes the source buffers, so ``a_fields_only`` in ``gq_regs_evq_chk``
+checks in simulation that every source keeps to it. The template data of
+``gq_fup`` is not checked, because its RAM output is left free.
