@@ -138,3 +138,17 @@ is ``make synth``.
        last beat without the error flag. An aborted template frees its slot
        with a template-drop event.
      - ``frm_errors``, ``frm_tmpl_drop``
+   * - R3-1
+     - The driver is reset while the servo of the slave port holds a Sync and
+       a Delay_Req timestamped at epoch 1, and software restarts the bus with
+       a set-time on the reset instance. Its word carries epoch 0 + 1 = 1,
+       every instance keeps epoch 1, and the servo pairs the old timestamps
+       with the new time.
+     - high
+     - A set-time on an instance without valid time takes its base epoch
+       from the ``epoch`` field of ``SET_SEC_HI``, which software fills from
+       ``TIME_STATE`` of an instance with valid time. No bus bit can carry the
+       chip epoch to an instance while no instance drives, so the rule leaves
+       that one read to software.
+     - ``sys_set_time_epoch``, with a new-epoch check on every set-time and
+       step load in every time test

@@ -354,9 +354,10 @@ A command acts on the bus word sent in cycle a + ``TOD_CMD_MAX``
 (``TOD_CMD_MAX`` = 10), where a is the access phase of the ``TIME_CMD``
 write. A servo command acts on the word sent ``TOD_CMD_MAX`` - 1 cycles after
 the cycle in which the servo issues it. Below, n is that word and E the epoch
-of the word before it, which is the epoch of the word sent in the previous
-cycle by a driving instance, or ``tod_epoch`` in cycle a + 1 when the
-instance did not drive.
+of the word before it. E is the epoch of the word sent in the previous cycle
+by a driving instance. When the instance did not drive, E is ``tod_epoch`` in
+cycle a + 1 if ``tod_valid`` is high in that cycle, and otherwise the
+``SET_SEC_HI.epoch`` field (see `Epochs`_).
 
 .. list-table::
    :header-rows: 1
@@ -400,6 +401,55 @@ in consecutive cycles act on consecutive words. When a set-time and a step
 arrive in one cycle, only the set-time acts, and a slew in the same cycle as
 a set-time or a step is dropped. A set-time or a step does not end a running
 slew.
+
+Epochs
+~~~~~~
+
+Every change of time that reaches the bus (a set-time or a step) carries a
+new epoch, and every instance takes that epoch with the load, so a servo and
+software can tell timestamps from either side of the change apart. A driver
+that has valid time knows the chip epoch, because it holds it itself, and
+its words carry E + 1.
+
+An instance that was reset while the bus was invalid has no valid time and
+does not know the epoch that the other instances hold. No bus word can tell
+it, because no instance drives. A set-time on such an instance takes E from
+the ``epoch`` field of ``SET_SEC_HI`` (bits 19:16, reset value 0) instead.
+Before that set-time you must write the field with ``TIME_STATE.epoch`` of
+any instance whose ``TIME_STATE.valid`` is set. All valid instances hold the
+same epoch, and it cannot change while no instance drives, so one read
+suffices. When no instance has valid time, the field may hold any value. The
+field is ignored while the local time is valid, and an instance that is
+reset while another one drives takes the epoch with the next load.
+
+The cases work out as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Epoch of the load
+   * - Set-time or step on the driver
+     - E + 1, with E the epoch of its previous word
+   * - Set-time on a valid instance while the bus is invalid
+     - E + 1, with E its ``tod_epoch``, which every valid instance shares
+   * - Set-time on an invalid instance while another instance has valid time
+     - ``SET_SEC_HI.epoch`` + 1, which differs from the chip epoch when you
+       follow the rule above
+   * - Set-time on an invalid instance while no instance has valid time
+     - ``SET_SEC_HI.epoch`` + 1, which is new everywhere because no
+       instance holds a valid epoch
+   * - Handover
+     - E unchanged, because time is continuous
+   * - Set-time while another instance drives
+     - Undefined. Two drivers at once are a software error.
+
+A bit on the bus that marks a change of time would not help, because the
+receivers must agree on the epoch that the driver chose, and the driver that
+lacks the chip epoch is also a receiver of its own word. The information has
+to come from an instance that holds the epoch, and software is the only path
+from one instance to another while the bus is invalid.
 
 1PPS
 ~~~~

@@ -32,19 +32,10 @@ module gq_tb_system;
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     gq_apb_vif apb (.clk(clk));
     gq_port_vif port (.clk(clk));
-
-    logic [DATA_W-1:0] rx_out_tdata;
-    logic [KEEP_W-1:0] rx_out_tkeep;
-    logic rx_out_tvalid;
-    logic rx_out_tlast;
-    logic [RX_OUT_USER_W-1:0] rx_out_tuser;
-    logic rx_in_tready;
-    logic tx_in_tready;
-    logic tx_out_tvalid;
-    logic [DATA_W-1:0] tx_out_tdata;
-    logic [KEEP_W-1:0] tx_out_tkeep;
-    logic tx_out_tlast;
-    logic [TX_OUT_USER_W-1:0] tx_out_tuser;
+    gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in (.clk(clk));
+    gq_axis_vif #(.USER_W(RX_OUT_USER_W)) rx_out (.clk(clk));
+    gq_axis_vif #(.USER_W(TX_IN_USER_W)) tx_in (.clk(clk));
+    gq_axis_vif #(.USER_W(TX_OUT_USER_W)) tx_out (.clk(clk));
 
     assign drive_words[p] = port.tbus_out.valid ? port.tbus_out : '0;
     assign port.tbus_in   = chip_flops[TBUS_CHIP_FLOPS-1];
@@ -53,35 +44,36 @@ module gq_tb_system;
     initial begin
       #(0.01 * (p + 1));
       gq_time_tests::register_port(apb, port);
+      gq_time_tests::register_streams(rx_in, rx_out, tx_in, tx_out);
     end
 
     gq_ptp_top u_dut (
         .clk           (clk),
         .rst_n         (port.rst_n),
-        .rx_in_tvalid  (1'b0),
-        .rx_in_tready  (rx_in_tready),
-        .rx_in_tdata   ('0),
-        .rx_in_tkeep   ('0),
-        .rx_in_tlast   (1'b0),
-        .rx_in_tuser   ('0),
-        .rx_out_tvalid (rx_out_tvalid),
-        .rx_out_tready (1'b1),
-        .rx_out_tdata  (rx_out_tdata),
-        .rx_out_tkeep  (rx_out_tkeep),
-        .rx_out_tlast  (rx_out_tlast),
-        .rx_out_tuser  (rx_out_tuser),
-        .tx_in_tvalid  (1'b0),
-        .tx_in_tready  (tx_in_tready),
-        .tx_in_tdata   ('0),
-        .tx_in_tkeep   ('0),
-        .tx_in_tlast   (1'b0),
-        .tx_in_tuser   ('0),
-        .tx_out_tvalid (tx_out_tvalid),
-        .tx_out_tready (1'b1),
-        .tx_out_tdata  (tx_out_tdata),
-        .tx_out_tkeep  (tx_out_tkeep),
-        .tx_out_tlast  (tx_out_tlast),
-        .tx_out_tuser  (tx_out_tuser),
+        .rx_in_tvalid  (rx_in.tvalid),
+        .rx_in_tready  (rx_in.tready),
+        .rx_in_tdata   (rx_in.tdata),
+        .rx_in_tkeep   (rx_in.tkeep),
+        .rx_in_tlast   (rx_in.tlast),
+        .rx_in_tuser   (rx_in.tuser),
+        .rx_out_tvalid (rx_out.tvalid),
+        .rx_out_tready (rx_out.tready),
+        .rx_out_tdata  (rx_out.tdata),
+        .rx_out_tkeep  (rx_out.tkeep),
+        .rx_out_tlast  (rx_out.tlast),
+        .rx_out_tuser  (rx_out.tuser),
+        .tx_in_tvalid  (tx_in.tvalid),
+        .tx_in_tready  (tx_in.tready),
+        .tx_in_tdata   (tx_in.tdata),
+        .tx_in_tkeep   (tx_in.tkeep),
+        .tx_in_tlast   (tx_in.tlast),
+        .tx_in_tuser   (tx_in.tuser),
+        .tx_out_tvalid (tx_out.tvalid),
+        .tx_out_tready (tx_out.tready),
+        .tx_out_tdata  (tx_out.tdata),
+        .tx_out_tkeep  (tx_out.tkeep),
+        .tx_out_tlast  (tx_out.tlast),
+        .tx_out_tuser  (tx_out.tuser),
         .tx_ts_lane    (port.tx_ts_lane),
         .tx_ts_pcs     (port.tx_ts_pcs),
         .tbus_in_valid (port.tbus_in.valid),

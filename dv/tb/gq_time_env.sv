@@ -68,6 +68,10 @@ package gq_time_env;
 
   // Checks of one instance: local counter, driver words, 1PPS, APB shadow
   class gq_time_port;
+    // Cycles in which a set-time or step load reaches tbus_in, shared by every instance
+    static bit                        change_at                  [longint];
+    static int unsigned               change_checks = 0;
+
     int                               index;
     string                            name;
     virtual gq_port_vif               port;
@@ -111,6 +115,9 @@ package gq_time_env;
     longint signed                    slew_sum;
     longint                           stop_deadline;
     longint unsigned                  words_since_load;
+
+    // Set by a test whose servo takes measurements while this instance drives
+    bit                               servo_words;
 
     // Drive request and handover timing
     longint                           drive_rise;
@@ -160,6 +167,7 @@ package gq_time_env;
       pps.pulses = 0;
       pps_out_cycles = 0;
       continuity_checks = 0;
+      servo_words = 1'b0;
       reset_state();
     endfunction
 
@@ -338,6 +346,13 @@ package gq_time_env;
                                                             cycle, w.tod.ns))
       end
 
+      // A change of time gives every instance that holds an epoch a new one
+      if (w.valid === 1'b1 && w.load === 1'b1 && change_at.exists(cycle) && model.v) begin
+        change_checks++;
+        `GQ_CHECK(w.epoch !== model.e, $sformatf(
+                  "%s c%0d: change of time keeps epoch %0d", name, cycle, model.e))
+      end
+
       model.apply(w);
       void'(hist.pop_front());
       hist.push_back(model.copy());
@@ -430,9 +445,17 @@ package gq_time_env;
       if (!driving) start_word(cycle, w, handover_at);
       else next_word(cycle, w);
 
-      check_freq(cycle, w);
-      check_slew(cycle, w);
-      check_slew_reads(cycle);
+      // Words of a running servo carry increments and slews that this model does not predict, so
+      // only the time, epoch and load rules are checked for them
+      if (servo_words && shadow[A_CTRL][CTRL_SERVO_EN]) begin
+        freq_exp = w.freq;
+        slew_active = 1'b0;
+        slew_reads.delete();
+      end else begin
+        check_freq(cycle, w);
+        check_slew(cycle, w);
+        check_slew_reads(cycle);
+      end
       prev_word = w;
     endfunction
 
@@ -464,6 +487,7 @@ package gq_time_env;
                             w.epoch, gq_tod_math::str(w.tod), load_q[0].base_epoch + 1'b1,
                             gq_tod_math::str(load_q[0].value)))
         void'(load_q.pop_front());
+        change_at[cycle+TBUS_CHIP_FLOPS] = 1'b1;
         set_starts++;
         cmd_loads++;
       end else begin
@@ -522,6 +546,7 @@ package gq_time_env;
                             w.load, w.epoch, gq_tod_math::str(w.tod), prev_word.epoch + 1'b1,
                             gq_tod_math::str(exp)))
         void'(load_q.pop_front());
+        change_at[cycle+TBUS_CHIP_FLOPS] = 1'b1;
         words_since_load = 0;
         loads_seen++;
         cmd_loads++;
@@ -727,9 +752,10 @@ package gq_time_env;
       slew_cmd = data[CMD_SLEW] && !set_cmd && !data[CMD_STEP] && !servo;
       word = cycle + TOD_CMD_MAX;
 
-      // A set-time on an instance that does not drive starts from tod_epoch of cycle a + 1;
-      // no load reaches tod_* between a and a + 1 in these tests, so cycle a is used
-      base = s.tod_epoch;
+      // A set-time on an instance that does not drive starts from tod_epoch of cycle a + 1, or from
+      // the epoch field of SET_SEC_HI without valid time; no load reaches tod_* between a and a + 1
+      // in these tests, so cycle a is used
+      base = set_time_epoch(s.tod_valid === 1'b1, s.tod_epoch, shadow[A_SET_SEC_HI]) - 1'b1;
       if (data[CMD_SNAPSHOT]) begin
         snap_taken  = 1'b1;
         snap_sample = s;
@@ -828,6 +854,7 @@ package gq_time_env;
         foreach (ports[i]) ports[i].sample();
         foreach (ports[i]) ports[i].step(cycle, handover_at);
         if (handover_at.exists(cycle - 4)) handover_at.delete(cycle - 4);
+        if (gq_time_port::change_at.exists(cycle - 4)) gq_time_port::change_at.delete(cycle - 4);
         if (check_equal) check_instances();
       end
     endtask

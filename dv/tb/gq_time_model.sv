@@ -113,6 +113,78 @@ package gq_time_model;
     endfunction
   endclass
 
+  // Epoch of the load that a set-time sends; a driver uses the epoch of its previous word instead
+  function automatic logic [EPOCH_W-1:0] set_time_epoch(bit local_valid,
+                                                        logic [EPOCH_W-1:0] local_epoch,
+                                                        logic [31:0] set_sec_hi);
+    return (local_valid ? local_epoch : set_sec_hi[19:16]) + 1'b1;
+  endfunction
+
+  // Epoch rules of the servo and the state bits they touch, as SERVO_STATE14 shows them
+  class gq_servo_epoch_model;
+    logic [EPOCH_W-1:0] elast;
+    bit                 init;
+    bit                 expect_step;
+    bit                 dvalid;
+    bit                 dsm_valid;
+    bit                 t2_valid;
+    int unsigned        accepted;
+    int unsigned        discarded;
+
+    function new(logic [EPOCH_W-1:0] local_epoch);
+      elast = local_epoch;
+      init = 1'b0;
+      expect_step = 1'b0;
+      dvalid = 1'b0;
+      dsm_valid = 1'b0;
+      t2_valid = 1'b0;
+      accepted = 0;
+      discarded = 0;
+    endfunction
+
+    // Apply the rules at the start of a measurement, and return 1 when it is processed
+    function bit start(logic [EPOCH_W-1:0] meas_epoch, logic [EPOCH_W-1:0] local_epoch);
+      if (local_epoch != elast) begin
+        dsm_valid = 1'b0;
+        t2_valid = 1'b0;
+        if (!expect_step) init = 1'b0;
+        expect_step = 1'b0;
+        elast = local_epoch;
+      end
+      if (meas_epoch != local_epoch) begin
+        discarded++;
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // A delay measurement whose seconds are close stores the difference
+    function void delay(logic [EPOCH_W-1:0] meas_epoch, logic [EPOCH_W-1:0] local_epoch);
+      if (start(meas_epoch, local_epoch)) dsm_valid = 1'b1;
+    endfunction
+
+    // A Sync measurement below the step threshold and inside the gate anchors or is accepted
+    function void sync(logic [EPOCH_W-1:0] meas_epoch, logic [EPOCH_W-1:0] local_epoch);
+      if (!start(meas_epoch, local_epoch)) return;
+      if (!dsm_valid && !dvalid) begin
+        discarded++;
+        return;
+      end
+      init = 1'b1;
+      dvalid = 1'b1;
+      t2_valid = 1'b1;
+      accepted++;
+    endfunction
+
+    function logic [31:0] state14_mask();
+      return 32'h0000_0F1F;
+    endfunction
+
+    function logic [31:0] state14();
+      return {20'h0, elast, 3'b000, expect_step, t2_valid, dsm_valid, dvalid, init};
+    endfunction
+  endclass
+
   // 1PPS output model fed with the observed local time
   class gq_pps_model;
     bit                 prev_valid;
@@ -210,7 +282,7 @@ package gq_time_model;
       add('h068, "SLEW_SHIFT", ACC_RW, 13, 32'h1F);
       add('h070, "INCR_HI", ACC_RW, 32'h01AA, 32'hFFFF);
       add('h074, "INCR_LO", ACC_RW, 32'hAAAA_AAAB, '1);
-      add('h080, "SET_SEC_HI", ACC_RW, 0, 32'hFFFF);
+      add('h080, "SET_SEC_HI", ACC_RW, 0, 32'hF_FFFF);
       add('h084, "SET_SEC_LO", ACC_RW, 0, '1);
       add('h088, "SET_NS", ACC_RW, 0, 32'h3FFF_FFFF);
       add('h08C, "SET_FRAC", ACC_RW, 0, '1);

@@ -140,7 +140,12 @@ package gq_time_tests;
 
     task finish();
       wait_cycles(8);
-      gq_report::info($sformatf("%0d cycles, %0d equality checks", env.cycle, env.equal_checks));
+      gq_report::info($sformatf(
+                      "%0d cycles, %0d equality checks, %0d new-epoch checks",
+                      env.cycle,
+                      env.equal_checks,
+                      gq_time_port::change_checks
+                      ));
       foreach (env.ports[i]) begin
         gq_time_port p;
         p = env.ports[i];
@@ -206,8 +211,8 @@ package gq_time_tests;
          (32'(hw_fup) << CTRL_HW_FUP_EN));
     endtask
 
-    task write_set(int i, gq_tod_t t);
-      wr(i, A_SET_SEC_HI, {16'h0, t.sec[47:32]});
+    task write_set(int i, gq_tod_t t, logic [EPOCH_W-1:0] epoch = '0);
+      wr(i, A_SET_SEC_HI, {12'h0, epoch, t.sec[47:32]});
       wr(i, A_SET_SEC_LO, t.sec[31:0]);
       wr(i, A_SET_NS, {2'b00, t.ns});
       wr(i, A_SET_FRAC, t.frac[FRAC_W-1:GUARD_W]);
@@ -237,9 +242,31 @@ package gq_time_tests;
       wr(i, A_TIME_CMD, bits);
     endtask
 
-    task set_time(int i, gq_tod_t t);
-      write_set(i, t);
+    task set_time(int i, gq_tod_t t, logic [EPOCH_W-1:0] epoch = '0);
+      write_set(i, t, epoch);
       command(i, 32'(1) << CMD_SET_TIME);
+    endtask
+
+    // Read the chip epoch from any other instance with valid time, zero when there is none
+    task chip_epoch(int not_this, output logic [EPOCH_W-1:0] epoch);
+      logic [31:0] v;
+      epoch = '0;
+      for (int p = 0; p < n; p++) begin
+        if (p == not_this || port[p].tod_valid !== 1'b1) continue;
+        rd(p, A_TIME_STATE, v);
+        if (v[TS_LOCAL_VALID]) begin
+          epoch = v[7:4];
+          return;
+        end
+      end
+    endtask
+
+    // Set the time on an instance that may lack valid time, with the chip epoch as software knows it
+    task restart_time(int i, gq_tod_t t);
+      logic [EPOCH_W-1:0] epoch;
+      chip_epoch(i, epoch);
+      gq_report::info($sformatf("set-time on port%0d with chip epoch %0d", i, epoch));
+      set_time(i, t, epoch);
     endtask
 
     task step_time(int i, gq_offset_t o);
@@ -1899,7 +1926,7 @@ package gq_time_tests;
     tb.check_time_state(driver, 1'b0, 1'b0);
 
     gq_report::info("set-time on the reset driver");
-    tb.set_time(driver, gq_time_rand::tod());
+    tb.restart_time(driver, gq_time_rand::tod());
     tb.wait_driving(driver, 20, "set-time");
     tb.wait_cycles(10);
     for (int i = 0; i < tb.n; i++)
@@ -2065,7 +2092,7 @@ package gq_time_tests;
           s_configure(tb, driver);
           tb.wait_cycles(gq_time_rand::range(10, 100));
           tb.set_ctrl(driver, ROLE_SLAVE, 1'b1);
-          tb.set_time(driver, gq_time_rand::tod());
+          tb.restart_time(driver, gq_time_rand::tod());
           tb.wait_driving(driver, 40, "set-time after reset");
         end
         default: begin
@@ -2088,6 +2115,320 @@ package gq_time_tests;
       tb.expect_reg(i, A_COUNTER0 + 4 * CNT_INDEX_PPS_IN, tb.env.ports[i].cnt_pps_in, '1,
                     "CNT_PPS_IN");
     end
+  endtask
+
+  // Streams of the system harness, in port order
+  virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) system_rx_in[$];
+  virtual gq_axis_vif #(.USER_W(RX_OUT_USER_W)) system_rx_out[$];
+  virtual gq_axis_vif #(.USER_W(TX_IN_USER_W)) system_tx_in[$];
+  virtual gq_axis_vif #(.USER_W(TX_OUT_USER_W)) system_tx_out[$];
+
+  localparam logic [79:0] SERVO_PORT_ID = 80'h0011_22FF_FE33_4455_0001;
+  localparam logic [79:0] SERVO_PARENT_ID = 80'h00AA_BBFF_FECC_DDEE_0007;
+  localparam longint unsigned PATH_NS = 300;
+
+  // PTP over L2 as a byte list, with the fields that the servo path reads
+  function automatic void ptp_frame(ref logic [7:0] bytes[$], input logic [3:0] msg_type,
+                                    input logic [15:0] seq, input logic [79:0] source,
+                                    input logic [79:0] body_ts, input logic [79:0] requester);
+    int unsigned length;
+    logic [15:0] flags;
+    length = (msg_type == MSG_DELAY_RESP) ? 54 : 44;
+    flags = (msg_type == MSG_SYNC) ? 16'h0200 : 16'h0000;
+    bytes.delete();
+    for (int b = 5; b >= 0; b--) bytes.push_back(8'(48'h011B_1900_0000 >> (8 * b)));
+    for (int b = 5; b >= 0; b--) bytes.push_back(8'(48'h0200_0000_0001 >> (8 * b)));
+    bytes.push_back(8'h88);
+    bytes.push_back(8'hF7);
+
+    // Header
+    bytes.push_back({4'h0, msg_type});
+    bytes.push_back(8'h02);
+    bytes.push_back(8'(length >> 8));
+    bytes.push_back(8'(length));
+    bytes.push_back(8'h00);
+    bytes.push_back(8'h00);
+    bytes.push_back(flags[15:8]);
+    bytes.push_back(flags[7:0]);
+    repeat (12) bytes.push_back(8'h00);
+    for (int b = 9; b >= 0; b--) bytes.push_back(8'(source >> (8 * b)));
+    bytes.push_back(seq[15:8]);
+    bytes.push_back(seq[7:0]);
+    bytes.push_back(8'h00);
+    bytes.push_back(8'h7F);
+
+    // Body
+    for (int b = 9; b >= 0; b--) bytes.push_back(8'(body_ts >> (8 * b)));
+    if (msg_type == MSG_DELAY_RESP)
+      for (int b = 9; b >= 0; b--) bytes.push_back(8'(requester >> (8 * b)));
+  endfunction
+
+  // Wire timestamp of a local time moved by a signed number of nanoseconds
+  function automatic logic [79:0] wire_ts(logic [47:0] sec, logic [29:0] ns, longint signed delta);
+    longint signed total;
+    logic [47:0] s;
+    total = longint'(ns) + delta;
+    s = sec;
+    while (total < 0) begin
+      total += NS_PER_S;
+      s -= 48'd1;
+    end
+    while (total >= NS_PER_S) begin
+      total -= NS_PER_S;
+      s += 48'd1;
+    end
+    return {s, 32'(total)};
+  endfunction
+
+  // Send one frame on rx_in of port i and return the local time of its start beat
+  task automatic rx_frame(gq_time_bench tb, int i, const ref logic [7:0] bytes[$],
+                          output logic [47:0] sec, output logic [29:0] ns,
+                          output logic [EPOCH_W-1:0] epoch);
+    virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) v;
+    int unsigned beats;
+    v = system_rx_in[i];
+    beats = (bytes.size() + KEEP_W - 1) / KEEP_W;
+    for (int b = 0; b < beats; b++) begin
+      logic [DATA_W-1:0] data;
+      logic [KEEP_W-1:0] keep;
+      gq_rx_in_user_t user;
+      data = '0;
+      keep = '0;
+      for (int k = 0; k < KEEP_W; k++) begin
+        if (b * KEEP_W + k < bytes.size()) begin
+          data[8*k+:8] = bytes[b*KEEP_W+k];
+          keep[k] = 1'b1;
+        end
+      end
+      user = '0;
+      user.start = (b == 0);
+      v.cb.tvalid <= 1'b1;
+      v.cb.tdata <= data;
+      v.cb.tkeep <= keep;
+      v.cb.tlast <= (b == beats - 1);
+      v.cb.tuser <= user;
+      tb.wait_cycles(1);
+      if (b == 0) begin
+        sec = tb.port[i].tod_sec;
+        ns = tb.port[i].tod_ns;
+        epoch = tb.port[i].tod_epoch;
+      end
+    end
+    v.cb.tvalid <= 1'b0;
+    v.cb.tlast <= 1'b0;
+  endtask
+
+  // Send one frame on tx_in of port i and return the local time when its start beat is accepted
+  task automatic tx_frame(gq_time_bench tb, int i, const ref logic [7:0] bytes[$],
+                          output logic [47:0] sec, output logic [29:0] ns,
+                          output logic [EPOCH_W-1:0] epoch);
+    virtual gq_axis_vif #(.USER_W(TX_IN_USER_W)) v;
+    int unsigned beats;
+    v = system_tx_in[i];
+    beats = (bytes.size() + KEEP_W - 1) / KEEP_W;
+    for (int b = 0; b < beats; b++) begin
+      logic [DATA_W-1:0] data;
+      logic [KEEP_W-1:0] keep;
+      data = '0;
+      keep = '0;
+      for (int k = 0; k < KEEP_W; k++) begin
+        if (b * KEEP_W + k < bytes.size()) begin
+          data[8*k+:8] = bytes[b*KEEP_W+k];
+          keep[k] = 1'b1;
+        end
+      end
+      v.cb.tvalid <= 1'b1;
+      v.cb.tdata <= data;
+      v.cb.tkeep <= keep;
+      v.cb.tlast <= (b == beats - 1);
+      v.cb.tuser <= '0;
+      do tb.wait_cycles(1); while (v.cb.tready !== 1'b1);
+      if (b == 0) begin
+        sec = tb.port[i].tod_sec;
+        ns = tb.port[i].tod_ns;
+        epoch = tb.port[i].tod_epoch;
+      end
+    end
+    v.cb.tvalid <= 1'b0;
+    v.cb.tlast <= 1'b0;
+  endtask
+
+  // Servo state bits and sample count against the epoch model
+  task automatic check_servo(gq_time_bench tb, int i, gq_servo_epoch_model m, string what);
+    logic [31:0] v14;
+    logic [31:0] v15;
+    tb.rd(i, 32'(REG_SERVO_STATE0) + 4 * 14, v14);
+    tb.rd(i, 32'(REG_SERVO_STATE0) + 4 * 15, v15);
+    gq_report::info($sformatf("%s: SERVO_STATE14 %08x, %0d samples", what, v14, v15));
+    gq_report::check((v14 & m.state14_mask()) == m.state14() && v15 == m.accepted, $sformatf(
+                     "port%0d %s: SERVO_STATE14 %08x samples %0d, expected %08x under %08x and %0d",
+                     i,
+                     what,
+                     v14,
+                     v15,
+                     m.state14(),
+                     m.state14_mask(),
+                     m.accepted
+                     ));
+  endtask
+
+  // Delay_Req out and Delay_Resp in, with the path delay added to the departure time
+  task automatic s_delay_exchange(gq_time_bench tb, int i, logic [15:0] seq,
+                                  output logic [47:0] sec, output logic [29:0] ns,
+                                  output logic [EPOCH_W-1:0] epoch);
+    logic [7:0] bytes[$];
+    ptp_frame(bytes, MSG_DELAY_REQ, seq, SERVO_PORT_ID, '0, '0);
+    tx_frame(tb, i, bytes, sec, ns, epoch);
+  endtask
+
+  task automatic s_delay_resp(gq_time_bench tb, int i, logic [15:0] seq, logic [47:0] sec,
+                              logic [29:0] ns);
+    logic [7:0] bytes[$];
+    logic [47:0] unused_sec;
+    logic [29:0] unused_ns;
+    logic [EPOCH_W-1:0] unused_epoch;
+    ptp_frame(bytes, MSG_DELAY_RESP, seq, SERVO_PARENT_ID,
+              wire_ts(sec, ns, D_TX * 5 / 3 + PATH_NS), SERVO_PORT_ID);
+    rx_frame(tb, i, bytes, unused_sec, unused_ns, unused_epoch);
+  endtask
+
+  task automatic s_sync(gq_time_bench tb, int i, logic [15:0] seq, output logic [47:0] sec,
+                        output logic [29:0] ns, output logic [EPOCH_W-1:0] epoch);
+    logic [7:0] bytes[$];
+    ptp_frame(bytes, MSG_SYNC, seq, SERVO_PARENT_ID, '0, '0);
+    rx_frame(tb, i, bytes, sec, ns, epoch);
+  endtask
+
+  task automatic s_follow_up(gq_time_bench tb, int i, logic [15:0] seq, logic [47:0] sec,
+                             logic [29:0] ns);
+    logic [7:0] bytes[$];
+    logic [47:0] unused_sec;
+    logic [29:0] unused_ns;
+    logic [EPOCH_W-1:0] unused_epoch;
+    ptp_frame(bytes, MSG_FOLLOW_UP, seq, SERVO_PARENT_ID, wire_ts(sec, ns, -longint'(PATH_NS)),
+              '0);
+    rx_frame(tb, i, bytes, unused_sec, unused_ns, unused_epoch);
+  endtask
+
+  // The driver is reset and set to a new time while the servo of the slave port holds samples
+  // from before the change; the servo must drop them, and every instance takes the new epoch
+  task automatic s_set_time_epoch(gq_time_bench tb);
+    int driver;
+    int slave;
+    logic [15:0] seq;
+    logic [47:0] sec;
+    logic [29:0] ns;
+    logic [EPOCH_W-1:0] epoch;
+    logic [47:0] dreq_sec;
+    logic [29:0] dreq_ns;
+    logic [EPOCH_W-1:0] dreq_epoch;
+    logic [47:0] sync_sec;
+    logic [29:0] sync_ns;
+    logic [EPOCH_W-1:0] sync_epoch;
+    logic [EPOCH_W-1:0] old_epoch;
+    logic [EPOCH_W-1:0] chip;
+    logic [EPOCH_W-1:0] new_epoch;
+    gq_servo_epoch_model m;
+
+    s_setup(tb, driver);
+    slave = other_port(tb, driver);
+    old_epoch = tb.port[slave].tod_epoch;
+    gq_report::info($sformatf("port%0d drives at epoch %0d, port%0d runs the servo", driver,
+                              old_epoch, slave));
+    tb.wr(slave, 32'(REG_PORT_ID_HI), SERVO_PORT_ID[79:48]);
+    tb.wr(slave, 32'(REG_PORT_ID_HI) + 4, SERVO_PORT_ID[47:16]);
+    tb.wr(slave, 32'(REG_PORT_ID_HI) + 8, 32'(SERVO_PORT_ID[15:0]));
+    tb.wr(slave, 32'(REG_PARENT_ID_HI), SERVO_PARENT_ID[79:48]);
+    tb.wr(slave, 32'(REG_PARENT_ID_HI) + 4, SERVO_PARENT_ID[47:16]);
+    tb.wr(slave, 32'(REG_PARENT_ID_HI) + 8, 32'(SERVO_PARENT_ID[15:0]));
+    tb.wr(slave, 32'(REG_SERVO_PARAM0) + 4 * 3, 32'h0000_FFFF);
+    tb.set_ctrl(slave, ROLE_SLAVE, 1'b0, 1'b1);
+    tb.env.ports[slave].servo_words = 1'b1;
+    tb.wait_cycles(4);
+    m = new(tb.port[slave].tod_epoch);
+    seq = 16'(gq_time_rand::u32());
+
+    // Send two fillers on tx_in, the first to close the frame assumed open after reset and the
+    // second to take the error mark of the first frame out, so the Delay_Req inserts its timestamp
+    begin
+      logic [7:0] filler[$];
+      repeat (60) filler.push_back(8'h00);
+      repeat (2) tx_frame(tb, slave, filler, sec, ns, epoch);
+    end
+
+    // Two samples before the change
+    gq_report::info("delay exchange and two Syncs before the change");
+    s_delay_exchange(tb, slave, seq, sec, ns, epoch);
+    tb.wait_cycles(60);
+    s_delay_resp(tb, slave, seq, sec, ns);
+    tb.wait_cycles(2500);
+    m.delay(epoch, tb.port[slave].tod_epoch);
+    for (int k = 0; k < 2; k++) begin
+      seq++;
+      s_sync(tb, slave, seq, sec, ns, epoch);
+      tb.wait_cycles(40);
+      s_follow_up(tb, slave, seq, sec, ns);
+      tb.wait_cycles(2500);
+      m.sync(epoch, tb.port[slave].tod_epoch);
+      check_servo(tb, slave, m, "before the change");
+    end
+
+    // A Delay_Req and a Sync whose timestamps come before the change
+    seq++;
+    s_delay_exchange(tb, slave, seq, dreq_sec, dreq_ns, dreq_epoch);
+    s_sync(tb, slave, seq, sync_sec, sync_ns, sync_epoch);
+    tb.wait_cycles(40);
+
+    // Reset the driver and start it again with a set-time, following the software rule
+    gq_report::info($sformatf("reset of the driver port%0d", driver));
+    tb.reset_port(driver, gq_time_rand::range(1, 10));
+    s_configure(tb, driver);
+    tb.wait_cycles(50);
+    tb.set_ctrl(driver, ROLE_SLAVE, 1'b1);
+    tb.chip_epoch(driver, chip);
+    new_epoch = set_time_epoch(1'b0, '0, {12'h0, chip, 16'h0});
+    tb.restart_time(driver, gq_time_rand::tod());
+    tb.wait_driving(driver, 40, "set-time after reset");
+    tb.wait_cycles(20);
+    for (int i = 0; i < tb.n; i++) tb.check_time_state(i, 1'b1, i == driver, int'(new_epoch));
+    gq_report::check(new_epoch != old_epoch, $sformatf(
+                     "new epoch %0d equals the old one", new_epoch));
+
+    // The answers to the straddling messages arrive after the change
+    gq_report::info("Follow_Up and Delay_Resp of the samples from before the change");
+    s_follow_up(tb, slave, seq, sync_sec, sync_ns);
+    tb.wait_cycles(2500);
+    m.sync(sync_epoch, new_epoch);
+    s_delay_resp(tb, slave, seq, dreq_sec, dreq_ns);
+    tb.wait_cycles(2500);
+    m.delay(dreq_epoch, new_epoch);
+    check_servo(tb, slave, m, "straddling samples");
+    gq_report::check(m.discarded == 2, $sformatf("model discarded %0d samples", m.discarded));
+
+    // Hand the drive back to the slave port, whose servo anchors on new samples
+    gq_report::info($sformatf("handover port%0d -> port%0d with the servo on", driver, slave));
+    tb.set_ctrl(driver, ROLE_SLAVE, 1'b0);
+    tb.wait_cycles(gq_time_rand::range(0, 60));
+    tb.set_ctrl(slave, ROLE_SLAVE, 1'b1, 1'b1);
+    tb.wait_driving(slave, 60, "handover");
+    for (int k = 0; k < 3; k++) begin
+      seq++;
+      if (k == 1) begin
+        s_delay_exchange(tb, slave, seq, sec, ns, epoch);
+        tb.wait_cycles(60);
+        s_delay_resp(tb, slave, seq, sec, ns);
+        tb.wait_cycles(2500);
+        m.delay(epoch, new_epoch);
+      end
+      s_sync(tb, slave, seq, sec, ns, epoch);
+      tb.wait_cycles(40);
+      s_follow_up(tb, slave, seq, sec, ns);
+      tb.wait_cycles(2500);
+      m.sync(epoch, new_epoch);
+      check_servo(tb, slave, m, "after the change");
+    end
+    for (int i = 0; i < tb.n; i++) tb.check_time_state(i, 1'b1, i == slave, int'(new_epoch));
+    s_check_status(tb, ST_ECHO_MISMATCH, -1, "set-time after the driver reset");
   endtask
 
   // Single-port harness entry
@@ -2151,10 +2492,37 @@ package gq_time_tests;
     system_ports.push_back(port);
   endfunction
 
+  function automatic void register_streams(
+      virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
+      virtual gq_axis_vif #(.USER_W(RX_OUT_USER_W)) rx_out,
+      virtual gq_axis_vif #(.USER_W(TX_IN_USER_W)) tx_in,
+      virtual gq_axis_vif #(.USER_W(TX_OUT_USER_W)) tx_out);
+    system_rx_in.push_back(rx_in);
+    system_rx_out.push_back(rx_out);
+    system_tx_in.push_back(tx_in);
+    system_tx_out.push_back(tx_out);
+  endfunction
+
   task automatic run_system(string test, virtual gq_tbus_ctl_vif ctl);
     gq_time_bench tb;
     tb = new(test);
     foreach (system_ports[i]) tb.add(system_ports[i], system_apbs[i]);
+
+    // Keep every stream idle until a test sends frames
+    foreach (system_rx_in[i]) begin
+      system_rx_in[i].cb.tvalid  <= 1'b0;
+      system_rx_in[i].cb.tdata   <= '0;
+      system_rx_in[i].cb.tkeep   <= '0;
+      system_rx_in[i].cb.tlast   <= 1'b0;
+      system_rx_in[i].cb.tuser   <= '0;
+      system_tx_in[i].cb.tvalid  <= 1'b0;
+      system_tx_in[i].cb.tdata   <= '0;
+      system_tx_in[i].cb.tkeep   <= '0;
+      system_tx_in[i].cb.tlast   <= 1'b0;
+      system_tx_in[i].cb.tuser   <= '0;
+      system_rx_out[i].cb.tready <= 1'b1;
+      system_tx_out[i].cb.tready <= 1'b1;
+    end
     tb.start(200_000);
     case (test)
       "sys_handover": s_handover(tb);
@@ -2166,6 +2534,7 @@ package gq_time_tests;
       "sys_echo": s_echo(tb, ctl);
       "sys_random", "sys_random_2": s_random(tb);
       "sys_two_drivers": s_two_drivers(tb);
+      "sys_set_time_epoch": s_set_time_epoch(tb);
       default: gq_report::error({"unknown test ", test});
     endcase
     tb.finish();

@@ -192,6 +192,7 @@ package gq_pkg;
     logic [31:0]                pps_offset;
     logic [4:0]                 slew_shift;
     logic [SERVO_PARAMS*32-1:0] servo_param;
+    logic [EPOCH_W-1:0]         set_epoch;
   } gq_cfg_t;
 
   // Time commands into the time counter

@@ -103,7 +103,7 @@ module gq_regs
       RW_SLEW_SHIFT:    def = '{REG_SLEW_SHIFT, 32'h0000_001F, 32'd13};
       RW_INCR_HI:       def = '{REG_INCR_HI, 32'h0000_FFFF, 32'(NOMINAL_INCR[47:32])};
       RW_INCR_LO:       def = '{REG_INCR_LO, 32'hFFFF_FFFF, NOMINAL_INCR[31:0]};
-      RW_SET_SEC_HI:    def = '{REG_SET_SEC_HI, 32'h0000_FFFF, 32'h0};
+      RW_SET_SEC_HI:    def = '{REG_SET_SEC_HI, 32'h000F_FFFF, 32'h0};
       RW_SET_SEC_LO:    def = '{REG_SET_SEC_LO, 32'hFFFF_FFFF, 32'h0};
       RW_SET_NS:        def = '{REG_SET_NS, 32'h3FFF_FFFF, 32'h0};
       RW_SET_FRAC:      def = '{REG_SET_FRAC, 32'hFFFF_FFFF, 32'h0};
@@ -307,6 +307,7 @@ module gq_regs
     cfg_value.pps_width = rw_q[RW_PPS_WIDTH];
     cfg_value.pps_offset = rw_q[RW_PPS_OFFSET];
     cfg_value.slew_shift = rw_q[RW_SLEW_SHIFT][4:0];
+    cfg_value.set_epoch = rw_q[RW_SET_SEC_HI][16+:EPOCH_W];
     for (int i = 0; i < SERVO_PARAMS; i++) begin
       cfg_value.servo_param[32*i+:32] = rw_q[RW_SERVO_PARAM0+i];
     end

@@ -211,6 +211,7 @@ module gq_tod
       .servo_en    (servo_en),
       .load_period (load_period),
       .slew_shift  (slew_shift),
+      .set_epoch   (cfg.cfg.set_epoch),
       .sw_cmd      (sw_cmd.cmd),
       .servo_cmd   (servo_cmd.cmd),
       .local_valid (local_q.valid),

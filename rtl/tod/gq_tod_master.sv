@@ -13,6 +13,7 @@ module gq_tod_master
     input  logic                      servo_en,
     input  logic        [       31:0] load_period,
     input  logic        [        4:0] slew_shift,
+    input  logic        [EPOCH_W-1:0] set_epoch,
     input  gq_tod_cmd_t               sw_cmd,
     input  gq_tod_cmd_t               servo_cmd,
     input  logic                      local_valid,
@@ -91,6 +92,7 @@ module gq_tod_master
   logic       [    SLEW_W-1:0] slew_left_q;
   logic       [    SLEW_W-1:0] slew_left_d;
   logic       [    INCR_W-1:0] catch_freq_q;
+  logic       [   EPOCH_W-1:0] idle_epoch;
   logic                        seed;
   logic                        raise_err;
   logic                        drive_word;
@@ -190,6 +192,9 @@ module gq_tod_master
     end
   end
 
+  // Use the software epoch while the local time is invalid, because no bus word can supply it
+  assign idle_epoch = local_valid ? local_epoch : set_epoch;
+
   // Build the word of this cycle
   assign drive_word = drive_en && (state_q == M_DRIVE || set_q);
   assign periodic   = (load_period != '0) && (since_q >= load_period);
@@ -214,7 +219,7 @@ module gq_tod_master
 
     if (!drive_en) begin
       state_d = M_IDLE;
-      epoch_d = local_epoch;
+      epoch_d = idle_epoch;
     end else if (drive_word) begin
       state_d   = M_DRIVE;
       word_send = 1'b1;
@@ -245,7 +250,7 @@ module gq_tod_master
     end else begin
       unique case (state_q)
         M_IDLE: begin
-          epoch_d = local_epoch;
+          epoch_d = idle_epoch;
           if (local_valid) begin
             state_d = M_WAIT;
           end else begin
@@ -261,15 +266,15 @@ module gq_tod_master
             word_load = 1'b1;
             word_value = local_tod;
             word_epoch = local_epoch;
-            epoch_d = local_epoch;
+            epoch_d = idle_epoch;
           end else begin
-            epoch_d = local_epoch;
+            epoch_d = idle_epoch;
           end
         end
         M_CATCHUP: begin
           if (bus_valid) begin
             state_d = M_WAIT;
-            epoch_d = local_epoch;
+            epoch_d = idle_epoch;
           end else begin
             word_base = {catch_freq_q[INCR_W-2:0], 1'b0};
             catchup_left_d = catchup_left_q - CATCHUP_W'(1);
@@ -280,7 +285,7 @@ module gq_tod_master
           end
         end
         default: begin
-          epoch_d = local_epoch;
+          epoch_d = idle_epoch;
         end
       endcase
     end

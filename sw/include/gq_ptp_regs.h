@@ -106,6 +106,10 @@
 #define GQ_PTP_TIME_STATE_EPOCH_SHIFT 4u
 #define GQ_PTP_TIME_STATE_EPOCH_MASK  0x000000F0u
 
+/* SET_SEC_HI epoch field, read by a set-time while the local time is invalid */
+#define GQ_PTP_SET_SEC_HI_EPOCH_SHIFT 16u
+#define GQ_PTP_SET_SEC_HI_EPOCH_MASK  0x000F0000u
+
 /* Field widths of the read-write registers */
 #define GQ_PTP_PORT_NUM_MASK    0x0000FFFFu
 #define GQ_PTP_DOMAIN_MASK      0x000000FFu
