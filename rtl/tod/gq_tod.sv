@@ -29,10 +29,9 @@ module gq_tod
   typedef struct packed {
     logic               valid;
     logic [EPOCH_W-1:0] epoch;
-    logic [INCR_W-1:0]  freq;
   } local_state_t;
 
-  localparam local_state_t STATE_RESET = '{valid: 1'b0, epoch: '0, freq: NOMINAL_INCR};
+  localparam local_state_t STATE_RESET = '{valid: 1'b0, epoch: '0};
   localparam logic [WRAP_W-1:0] WRAP_RESET = -WRAP_W'(NS_PER_SEC);
 
   // Configuration in use
@@ -66,6 +65,7 @@ module gq_tod
 
   // Local state after each word, and its copy aligned with the counter
   local_state_t                  state_q;
+  logic         [    INCR_W-1:0] freq_q;
   local_state_t                  state_delay_q    [STATE_DELAY];
   gq_tod_t                       counter_tod;
   logic         [      NS_W-1:0] ns_early;
@@ -114,19 +114,20 @@ module gq_tod
   always_comb begin
     word_incr = '0;
     if (word_valid) word_incr = in_q.incr;
-    else if (live_q) word_incr = state_q.freq;
+    else if (live_q) word_incr = freq_q;
   end
 
   // Update the local state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= STATE_RESET;
+      freq_q  <= NOMINAL_INCR;
     end else begin
       if (word_load) begin
         state_q.valid <= 1'b1;
         state_q.epoch <= in_q.epoch;
       end
-      if (word_valid) state_q.freq <= in_q.freq;
+      if (word_valid) freq_q <= in_q.freq;
     end
   end
 
@@ -188,7 +189,9 @@ module gq_tod
   assign time_out.tod   = local_tod_q;
   assign time_out.valid = local_q.valid && rst_n;
   assign time_out.epoch = local_q.epoch;
-  assign time_out.freq  = local_q.freq;
+
+  // Give the held frequency without the tod_* alignment, because it is read only after a quiet bus
+  assign time_out.freq  = freq_q;
 
   // Count invalid words for the handover wait, and report time lost
   always_ff @(posedge clk) begin
@@ -217,7 +220,7 @@ module gq_tod
       .local_valid (local_q.valid),
       .local_epoch (local_q.epoch),
       .local_tod   (local_tod_q),
-      .local_freq  (local_q.freq),
+      .local_freq  (freq_q),
       .bus_valid   (word_valid),
       .bus_quiet   (quiet_q == QUIET_W'(QUIET_WORDS)),
       .tbus_out    (drive_word),

@@ -143,8 +143,11 @@ module gq_tod_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       live_q |-> time_valid == model_hist_q[D_TOD-1].valid &&
                  time_epoch == model_hist_q[D_TOD-1].epoch &&
-                 time_freq == model_hist_q[D_TOD-1].freq &&
                  time_tod == model_hist_q[D_TOD-1].tod);
+
+  // Held frequency after the word of two cycles back, the input register and the state register
+  a_held_freq :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q |-> time_freq == model_hist_q[1].freq);
 
   a_local_normalized :
   assert property (@(posedge clk) disable iff (!rst_n) time_tod.ns < NS_PER_SEC);

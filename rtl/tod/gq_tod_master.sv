@@ -52,8 +52,12 @@ module gq_tod_master
     logic               bus_load;
     logic               new_epoch;
     logic [EPOCH_W-1:0] epoch;
-    logic [INCR_W-1:0]  freq;
-    logic [INCR_W-1:0]  incr;
+  } word_flags_t;
+
+  typedef struct packed {
+    word_flags_t       flags;
+    logic [INCR_W-1:0] freq;
+    logic [INCR_W-1:0] incr;
   } word_info_t;
 
   // Arbitrated commands
@@ -70,9 +74,8 @@ module gq_tod_master
 
   // Commands held for stage A
   logic                        set_q;
-  gq_tod_t                     set_value_q;
   logic                        step_q;
-  gq_tod_t                     step_value_q;
+  gq_ts_t                      value_q;
   logic                        slew_q;
   logic       [    INCR_W-1:0] slew_step_q;
   logic       [    SLEW_W-1:0] slew_len_q;
@@ -111,7 +114,8 @@ module gq_tod_master
   logic       [        LO_W:0] word_lo_sum;
 
   // Stage B
-  word_info_t                  b_info;
+  word_flags_t                 b_flags;
+  logic       [    INCR_W-1:0] b_freq;
   logic                        b_load;
   gq_tod_t                     b_value;
   logic       [      LO_W-1:0] b_incr_lo;
@@ -162,9 +166,8 @@ module gq_tod_master
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_q        <= 1'b0;
-      set_value_q  <= '0;
       step_q       <= 1'b0;
-      step_value_q <= '0;
+      value_q      <= '0;
       slew_q       <= 1'b0;
       slew_step_q  <= '0;
       slew_len_q   <= '0;
@@ -173,15 +176,16 @@ module gq_tod_master
       set_q  <= cmd_set;
       step_q <= cmd_step;
       slew_q <= cmd_slew;
+
+      // Hold one value, a set-time shutting out a step of the same cycle
       if (cmd_set) begin
-        set_value_q.sec  <= sw_cmd.set_value.sec;
-        set_value_q.ns   <= sw_cmd.set_value.ns;
-        set_value_q.frac <= {sw_cmd.set_value.frac[FRAC_W-1:GUARD_W], GUARD_W'(0)};
-      end
-      if (cmd_step) begin
-        step_value_q.sec  <= cmd_step_offset.sec;
-        step_value_q.ns   <= cmd_step_offset.ns;
-        step_value_q.frac <= {cmd_step_offset.frac, GUARD_W'(0)};
+        value_q.sec  <= sw_cmd.set_value.sec;
+        value_q.ns   <= sw_cmd.set_value.ns;
+        value_q.frac <= sw_cmd.set_value.frac[FRAC_W-1:GUARD_W];
+      end else if (cmd_step) begin
+        value_q.sec  <= cmd_step_offset.sec;
+        value_q.ns   <= cmd_step_offset.ns;
+        value_q.frac <= cmd_step_offset.frac;
       end
       if (cmd_slew) begin
         slew_step_q <= cmd_slew_word;
@@ -228,10 +232,10 @@ module gq_tod_master
       // Set-time loads, a step adds its offset, and both open a new epoch
       if (set_q) begin
         word_load = 1'b1;
-        word_value = set_value_q;
+        word_value = {value_q, GUARD_W'(0)};
         word_new_epoch = 1'b1;
       end else if (step_q) begin
-        word_value = step_value_q;
+        word_value = {value_q, GUARD_W'(0)};
         word_new_epoch = 1'b1;
       end
       if (word_new_epoch) word_epoch = epoch_q + EPOCH_W'(1);
@@ -323,7 +327,8 @@ module gq_tod_master
   // Stage B, high half of the increment
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      b_info    <= '0;
+      b_flags   <= '0;
+      b_freq    <= '0;
       b_load    <= 1'b0;
       b_value   <= '0;
       b_incr_lo <= '0;
@@ -331,12 +336,11 @@ module gq_tod_master
       b_base_hi <= '0;
       b_step_hi <= '0;
     end else begin
-      b_info.send      <= word_send;
-      b_info.bus_load  <= word_bus_load;
-      b_info.new_epoch <= word_new_epoch;
-      b_info.epoch     <= word_epoch;
-      b_info.freq      <= word_base;
-      b_info.incr      <= '0;
+      b_flags.send      <= word_send;
+      b_flags.bus_load  <= word_bus_load;
+      b_flags.new_epoch <= word_new_epoch;
+      b_flags.epoch     <= word_epoch;
+      b_freq            <= word_base;
       b_load           <= word_load;
       b_value          <= word_value;
       b_incr_lo        <= word_lo_sum[LO_W-1:0];
@@ -353,9 +357,10 @@ module gq_tod_master
       c_load  <= 1'b0;
       c_value <= '0;
     end else begin
-      c_info      <= b_info;
-      c_info.send <= b_info.send && drive_en;
-      c_info.incr <= {b_base_hi + b_step_hi + HI_W'(b_carry), b_incr_lo};
+      c_info.flags      <= b_flags;
+      c_info.flags.send <= b_flags.send && drive_en;
+      c_info.freq       <= b_freq;
+      c_info.incr       <= {b_base_hi + b_step_hi + HI_W'(b_carry), b_incr_lo};
       c_load      <= b_load;
       c_value     <= b_value;
     end
@@ -397,10 +402,10 @@ module gq_tod_master
       info_delay_q <= '{default: '0};
     end else begin
       info_delay_q[0] <= c_info;
-      info_delay_q[0].send <= c_info.send && drive_en;
+      info_delay_q[0].flags.send <= c_info.flags.send && drive_en;
       for (int i = 1; i < INFO_DELAY; i++) begin
         info_delay_q[i] <= info_delay_q[i-1];
-        info_delay_q[i].send <= info_delay_q[i-1].send && drive_en;
+        info_delay_q[i].flags.send <= info_delay_q[i-1].flags.send && drive_en;
       end
     end
   end
@@ -416,16 +421,16 @@ module gq_tod_master
     end else begin
       out_q       <= '0;
       step_done_q <= 1'b0;
-      if (out_info.send && drive_en) begin
+      if (out_info.flags.send && drive_en) begin
         out_q.valid <= 1'b1;
         out_q.incr  <= out_info.incr;
         out_q.freq  <= out_info.freq;
-        out_q.load  <= out_info.bus_load;
-        out_q.epoch <= out_info.epoch;
+        out_q.load  <= out_info.flags.bus_load;
+        out_q.epoch <= out_info.flags.epoch;
         out_q.tod   <= master_tod;
-        step_done_q <= out_info.new_epoch;
+        step_done_q <= out_info.flags.new_epoch;
       end
-      if (out_info.send && out_info.new_epoch) step_epoch_q <= out_info.epoch;
+      if (out_info.flags.send && out_info.flags.new_epoch) step_epoch_q <= out_info.flags.epoch;
     end
   end
 
