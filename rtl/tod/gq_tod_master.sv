@@ -52,12 +52,8 @@ module gq_tod_master
     logic               bus_load;
     logic               new_epoch;
     logic [EPOCH_W-1:0] epoch;
-  } word_flags_t;
-
-  typedef struct packed {
-    word_flags_t       flags;
-    logic [INCR_W-1:0] freq;
-    logic [INCR_W-1:0] incr;
+    logic [INCR_W-1:0]  freq;
+    logic [INCR_W-1:0]  incr;
   } word_info_t;
 
   // Arbitrated commands
@@ -114,7 +110,10 @@ module gq_tod_master
   logic       [        LO_W:0] word_lo_sum;
 
   // Stage B
-  word_flags_t                 b_flags;
+  logic                        b_send;
+  logic                        b_bus_load;
+  logic                        b_new_epoch;
+  logic       [   EPOCH_W-1:0] b_epoch;
   logic       [    INCR_W-1:0] b_freq;
   logic                        b_load;
   gq_tod_t                     b_value;
@@ -327,8 +326,11 @@ module gq_tod_master
   // Stage B, high half of the increment
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      b_flags   <= '0;
-      b_freq    <= '0;
+      b_send      <= 1'b0;
+      b_bus_load  <= 1'b0;
+      b_new_epoch <= 1'b0;
+      b_epoch     <= '0;
+      b_freq      <= '0;
       b_load    <= 1'b0;
       b_value   <= '0;
       b_incr_lo <= '0;
@@ -336,11 +338,11 @@ module gq_tod_master
       b_base_hi <= '0;
       b_step_hi <= '0;
     end else begin
-      b_flags.send      <= word_send;
-      b_flags.bus_load  <= word_bus_load;
-      b_flags.new_epoch <= word_new_epoch;
-      b_flags.epoch     <= word_epoch;
-      b_freq            <= word_base;
+      b_send      <= word_send;
+      b_bus_load  <= word_bus_load;
+      b_new_epoch <= word_new_epoch;
+      b_epoch     <= word_epoch;
+      b_freq      <= word_base;
       b_load           <= word_load;
       b_value          <= word_value;
       b_incr_lo        <= word_lo_sum[LO_W-1:0];
@@ -357,10 +359,12 @@ module gq_tod_master
       c_load  <= 1'b0;
       c_value <= '0;
     end else begin
-      c_info.flags      <= b_flags;
-      c_info.flags.send <= b_flags.send && drive_en;
-      c_info.freq       <= b_freq;
-      c_info.incr       <= {b_base_hi + b_step_hi + HI_W'(b_carry), b_incr_lo};
+      c_info.send      <= b_send && drive_en;
+      c_info.bus_load  <= b_bus_load;
+      c_info.new_epoch <= b_new_epoch;
+      c_info.epoch     <= b_epoch;
+      c_info.freq      <= b_freq;
+      c_info.incr      <= {b_base_hi + b_step_hi + HI_W'(b_carry), b_incr_lo};
       c_load      <= b_load;
       c_value     <= b_value;
     end
@@ -402,10 +406,10 @@ module gq_tod_master
       info_delay_q <= '{default: '0};
     end else begin
       info_delay_q[0] <= c_info;
-      info_delay_q[0].flags.send <= c_info.flags.send && drive_en;
+      info_delay_q[0].send <= c_info.send && drive_en;
       for (int i = 1; i < INFO_DELAY; i++) begin
         info_delay_q[i] <= info_delay_q[i-1];
-        info_delay_q[i].flags.send <= info_delay_q[i-1].flags.send && drive_en;
+        info_delay_q[i].send <= info_delay_q[i-1].send && drive_en;
       end
     end
   end
@@ -421,16 +425,16 @@ module gq_tod_master
     end else begin
       out_q       <= '0;
       step_done_q <= 1'b0;
-      if (out_info.flags.send && drive_en) begin
+      if (out_info.send && drive_en) begin
         out_q.valid <= 1'b1;
         out_q.incr  <= out_info.incr;
         out_q.freq  <= out_info.freq;
-        out_q.load  <= out_info.flags.bus_load;
-        out_q.epoch <= out_info.flags.epoch;
+        out_q.load  <= out_info.bus_load;
+        out_q.epoch <= out_info.epoch;
         out_q.tod   <= master_tod;
-        step_done_q <= out_info.flags.new_epoch;
+        step_done_q <= out_info.new_epoch;
       end
-      if (out_info.flags.send && out_info.flags.new_epoch) step_epoch_q <= out_info.flags.epoch;
+      if (out_info.send && out_info.new_epoch) step_epoch_q <= out_info.epoch;
     end
   end
 
