@@ -13,6 +13,7 @@ module gq_tod_master
     input  logic                      servo_en,
     input  logic        [       31:0] load_period,
     input  logic        [        4:0] slew_shift,
+    input  logic        [EPOCH_W-1:0] set_epoch,
     input  gq_tod_cmd_t               sw_cmd,
     input  gq_tod_cmd_t               servo_cmd,
     input  logic                      local_valid,
@@ -69,9 +70,8 @@ module gq_tod_master
 
   // Commands held for stage A
   logic                        set_q;
-  gq_tod_t                     set_value_q;
   logic                        step_q;
-  gq_tod_t                     step_value_q;
+  gq_ts_t                      value_q;
   logic                        slew_q;
   logic       [    INCR_W-1:0] slew_step_q;
   logic       [    SLEW_W-1:0] slew_len_q;
@@ -91,6 +91,7 @@ module gq_tod_master
   logic       [    SLEW_W-1:0] slew_left_q;
   logic       [    SLEW_W-1:0] slew_left_d;
   logic       [    INCR_W-1:0] catch_freq_q;
+  logic       [   EPOCH_W-1:0] idle_epoch;
   logic                        seed;
   logic                        raise_err;
   logic                        drive_word;
@@ -109,7 +110,11 @@ module gq_tod_master
   logic       [        LO_W:0] word_lo_sum;
 
   // Stage B
-  word_info_t                  b_info;
+  logic                        b_send;
+  logic                        b_bus_load;
+  logic                        b_new_epoch;
+  logic       [   EPOCH_W-1:0] b_epoch;
+  logic       [    INCR_W-1:0] b_freq;
   logic                        b_load;
   gq_tod_t                     b_value;
   logic       [      LO_W-1:0] b_incr_lo;
@@ -160,9 +165,8 @@ module gq_tod_master
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_q        <= 1'b0;
-      set_value_q  <= '0;
       step_q       <= 1'b0;
-      step_value_q <= '0;
+      value_q      <= '0;
       slew_q       <= 1'b0;
       slew_step_q  <= '0;
       slew_len_q   <= '0;
@@ -171,15 +175,16 @@ module gq_tod_master
       set_q  <= cmd_set;
       step_q <= cmd_step;
       slew_q <= cmd_slew;
+
+      // Hold one value, a set-time shutting out a step of the same cycle
       if (cmd_set) begin
-        set_value_q.sec  <= sw_cmd.set_value.sec;
-        set_value_q.ns   <= sw_cmd.set_value.ns;
-        set_value_q.frac <= {sw_cmd.set_value.frac[FRAC_W-1:GUARD_W], GUARD_W'(0)};
-      end
-      if (cmd_step) begin
-        step_value_q.sec  <= cmd_step_offset.sec;
-        step_value_q.ns   <= cmd_step_offset.ns;
-        step_value_q.frac <= {cmd_step_offset.frac, GUARD_W'(0)};
+        value_q.sec  <= sw_cmd.set_value.sec;
+        value_q.ns   <= sw_cmd.set_value.ns;
+        value_q.frac <= sw_cmd.set_value.frac[FRAC_W-1:GUARD_W];
+      end else if (cmd_step) begin
+        value_q.sec  <= cmd_step_offset.sec;
+        value_q.ns   <= cmd_step_offset.ns;
+        value_q.frac <= cmd_step_offset.frac;
       end
       if (cmd_slew) begin
         slew_step_q <= cmd_slew_word;
@@ -189,6 +194,9 @@ module gq_tod_master
       else if (seed) freq_q <= local_freq;
     end
   end
+
+  // Use the software epoch while the local time is invalid, because no bus word can supply it
+  assign idle_epoch = local_valid ? local_epoch : set_epoch;
 
   // Build the word of this cycle
   assign drive_word = drive_en && (state_q == M_DRIVE || set_q);
@@ -214,7 +222,7 @@ module gq_tod_master
 
     if (!drive_en) begin
       state_d = M_IDLE;
-      epoch_d = local_epoch;
+      epoch_d = idle_epoch;
     end else if (drive_word) begin
       state_d   = M_DRIVE;
       word_send = 1'b1;
@@ -223,10 +231,10 @@ module gq_tod_master
       // Set-time loads, a step adds its offset, and both open a new epoch
       if (set_q) begin
         word_load = 1'b1;
-        word_value = set_value_q;
+        word_value = {value_q, GUARD_W'(0)};
         word_new_epoch = 1'b1;
       end else if (step_q) begin
-        word_value = step_value_q;
+        word_value = {value_q, GUARD_W'(0)};
         word_new_epoch = 1'b1;
       end
       if (word_new_epoch) word_epoch = epoch_q + EPOCH_W'(1);
@@ -245,7 +253,7 @@ module gq_tod_master
     end else begin
       unique case (state_q)
         M_IDLE: begin
-          epoch_d = local_epoch;
+          epoch_d = idle_epoch;
           if (local_valid) begin
             state_d = M_WAIT;
           end else begin
@@ -261,15 +269,15 @@ module gq_tod_master
             word_load = 1'b1;
             word_value = local_tod;
             word_epoch = local_epoch;
-            epoch_d = local_epoch;
+            epoch_d = idle_epoch;
           end else begin
-            epoch_d = local_epoch;
+            epoch_d = idle_epoch;
           end
         end
         M_CATCHUP: begin
           if (bus_valid) begin
             state_d = M_WAIT;
-            epoch_d = local_epoch;
+            epoch_d = idle_epoch;
           end else begin
             word_base = {catch_freq_q[INCR_W-2:0], 1'b0};
             catchup_left_d = catchup_left_q - CATCHUP_W'(1);
@@ -280,7 +288,7 @@ module gq_tod_master
           end
         end
         default: begin
-          epoch_d = local_epoch;
+          epoch_d = idle_epoch;
         end
       endcase
     end
@@ -318,7 +326,11 @@ module gq_tod_master
   // Stage B, high half of the increment
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      b_info    <= '0;
+      b_send      <= 1'b0;
+      b_bus_load  <= 1'b0;
+      b_new_epoch <= 1'b0;
+      b_epoch     <= '0;
+      b_freq      <= '0;
       b_load    <= 1'b0;
       b_value   <= '0;
       b_incr_lo <= '0;
@@ -326,12 +338,11 @@ module gq_tod_master
       b_base_hi <= '0;
       b_step_hi <= '0;
     end else begin
-      b_info.send      <= word_send;
-      b_info.bus_load  <= word_bus_load;
-      b_info.new_epoch <= word_new_epoch;
-      b_info.epoch     <= word_epoch;
-      b_info.freq      <= word_base;
-      b_info.incr      <= '0;
+      b_send      <= word_send;
+      b_bus_load  <= word_bus_load;
+      b_new_epoch <= word_new_epoch;
+      b_epoch     <= word_epoch;
+      b_freq      <= word_base;
       b_load           <= word_load;
       b_value          <= word_value;
       b_incr_lo        <= word_lo_sum[LO_W-1:0];
@@ -348,9 +359,12 @@ module gq_tod_master
       c_load  <= 1'b0;
       c_value <= '0;
     end else begin
-      c_info      <= b_info;
-      c_info.send <= b_info.send && drive_en;
-      c_info.incr <= {b_base_hi + b_step_hi + HI_W'(b_carry), b_incr_lo};
+      c_info.send      <= b_send && drive_en;
+      c_info.bus_load  <= b_bus_load;
+      c_info.new_epoch <= b_new_epoch;
+      c_info.epoch     <= b_epoch;
+      c_info.freq      <= b_freq;
+      c_info.incr      <= {b_base_hi + b_step_hi + HI_W'(b_carry), b_incr_lo};
       c_load      <= b_load;
       c_value     <= b_value;
     end
