@@ -19,7 +19,7 @@ package gq_frame_env_pkg;
     virtual gq_port_vif port;
 
     gq_apb_driver apb;
-    semaphore apb_lock;
+    std::semaphore apb_lock;
     gq_phy_model phy;
     gq_rx_driver rxd;
     gq_tx_driver txd;
@@ -35,6 +35,8 @@ package gq_frame_env_pkg;
     // sinks
     int unsigned rx_ready_pct = 100;
     int unsigned tx_ready_pct = 100;
+    gq_ready_spec rx_ready;
+    gq_ready_spec tx_ready;
     longint rx_stall_from = -1;
     longint rx_stall_to = -1;
     longint tx_stall_from = -1;
@@ -552,10 +554,10 @@ package gq_frame_env_pkg;
       end
       port.cb.tx_ts_lane <= lane_cur;
       port.cb.tx_ts_pcs  <= pcs_cur;
-      r = chance(rx_ready_pct);
+      r = (rx_ready != null) ? rx_ready.next() : chance(rx_ready_pct);
       if (cycle + 1 >= rx_stall_from && cycle + 1 <= rx_stall_to) r = 0;
       rx_out.cb.tready <= r;
-      r = chance(tx_ready_pct);
+      r = (tx_ready != null) ? tx_ready.next() : chance(tx_ready_pct);
       if (cycle + 1 >= tx_stall_from && cycle + 1 <= tx_stall_to) r = 0;
       tx_out.cb.tready <= r;
     endfunction
