@@ -12,6 +12,8 @@ package gq_frame_tests;
   localparam logic [79:0] PEER_PORT = 80'h5566_77FF_FE88_99AA_0003;
   localparam logic [79:0] OTHER_PORT = 80'h0102_03FF_FE04_0506_0009;
   localparam logic [7:0] DOMAIN = 8'd24;
+  localparam int unsigned SEQ_HOLD = 3000;
+  localparam int unsigned SEQ_TRIES = 8;
 
   // Header stacks that the parser accepts
   typedef struct {
@@ -193,6 +195,89 @@ package gq_frame_tests;
         env.wait_cycles(1);
       env.wait_cycles(CAPTURE_LAT + 16);
     endtask
+
+    // Draws of the random tests. sequenceIds still open in the store or sent recently are
+    // drawn again, because two exchanges on one key could race through the store arbiter.
+    gq_spec_stats stats = new("random");
+    longint seq_last_use[int unsigned];
+    int unsigned seq_redraws = 0;
+    int unsigned seq_draws = 0;
+    int unsigned seq_wrap_draws = 0;
+    int unsigned seq_forced = 0;
+
+    function void draw_check(bit ok, string what);
+      gq_report::check(ok, {"randomize() of the ", what});
+    endfunction
+
+    function bit seq_busy(logic [15:0] seq);
+      if (seq_last_use.exists(seq) && env.cycle - seq_last_use[seq] < SEQ_HOLD) return 1;
+      foreach (env.model.store[i]) if (env.model.store[i].key.seq_id == seq) return 1;
+      return 0;
+    endfunction
+
+    // Count the draw and tell whether it has to be drawn again
+    function bit seq_redraw(logic [15:0] seq);
+      seq_draws++;
+      if (seq >= 16'd65533 || seq <= 16'd2) seq_wrap_draws++;
+      if (!seq_busy(seq)) return 0;
+      seq_redraws++;
+      return 1;
+    endfunction
+
+    // Keep the last draw, moved off the wrap if every try was still in use
+    function void take_seq(gq_frame_spec s);
+      while (seq_busy(s.seq)) begin
+        s.seq = 16'(urange(3, 65532));
+        seq_forced++;
+      end
+      seq_last_use[s.seq] = env.cycle;
+      stats.note(s);
+    endfunction
+
+    function gq_frame_spec draw_ptp(logic [3:0] kind, logic [79:0] port);
+      gq_frame_spec s = new();
+      s.home_domain = DOMAIN;
+      for (int tries = 0; tries < SEQ_TRIES; tries++) begin
+        draw_check(s.randomize() with {
+          msg_type == kind;
+          src_port == port;
+        }, "PTP frame");
+        if (!seq_redraw(s.seq)) break;
+      end
+      take_seq(s);
+      return s;
+    endfunction
+
+    function gq_frame_spec draw_dreq(logic [79:0] port);
+      gq_dreq_spec s = new();
+      s.home_domain = DOMAIN;
+      for (int tries = 0; tries < SEQ_TRIES; tries++) begin
+        draw_check(s.randomize() with {src_port == port;}, "Delay_Req");
+        if (!seq_redraw(s.seq)) break;
+      end
+      take_seq(s);
+      return s;
+    endfunction
+
+    function gq_frame_spec draw_other_ptp(logic [79:0] port);
+      gq_frame_spec s = new();
+      s.home_domain = DOMAIN;
+      draw_check(s.randomize() with {
+        msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING, MSG_PDELAY_REQ, MSG_MANAGEMENT,
+                         MSG_PDELAY_RESP, MSG_PDELAY_RESP_FUP};
+        src_port == port;
+      }, "other PTP frame");
+      stats.note(s);
+      return s;
+    endfunction
+
+    function gq_template_spec draw_template(gq_frame_spec answered, logic [79:0] responder);
+      gq_template_spec s = new(answered, responder);
+      s.home_domain = DOMAIN;
+      draw_check(s.randomize(), "template");
+      stats.note(s);
+      return s;
+    endfunction
 
     task automatic wait_rx_idle();
       while (env.rxd.busy || env.rxd.queue.size() != 0) env.wait_cycles(1);
@@ -1017,27 +1102,72 @@ package gq_frame_tests;
     q.env.finish(1);
   endtask
 
-  // Random mix of every exchange, with backpressure and gaps
+  // One step of the random tests
+  typedef enum int {
+    XCH_SYNC,
+    XCH_DELAY,
+    XCH_SLAVE,
+    XCH_TX_OTHER,
+    XCH_RX_OTHER,
+    XCH_TX_PTP,
+    XCH_RX_PTP
+  } gq_exchange_e;
+
+  class gq_exchange;
+    gq_role_e role;
+    rand gq_exchange_e kind;
+    rand bit tx_dreq;
+    rand bit ts_req;
+    rand bit err;
+    rand int unsigned idle;
+
+    constraint c_kind {
+      if (role == ROLE_MASTER)
+      kind dist {
+        XCH_SYNC := 25,
+        XCH_DELAY := 20,
+        XCH_TX_OTHER := 15,
+        XCH_RX_OTHER := 15,
+        XCH_TX_PTP := 13,
+        XCH_RX_PTP := 12
+      };
+      if (role != ROLE_MASTER)
+      kind dist {
+        XCH_SLAVE := 45, XCH_TX_OTHER := 15, XCH_RX_OTHER := 15, XCH_TX_PTP := 13, XCH_RX_PTP := 12
+      };
+    }
+
+    constraint c_flags {
+      tx_dreq dist {1'b1 := 2, 1'b0 := 3};
+      ts_req dist {1'b1 := 1, 1'b0 := 9};
+      err dist {1'b1 := 1, 1'b0 := 24};
+      idle dist {0 := 2, [1 : 10] :/ 4, [11 : 30] :/ 4};
+    }
+
+    function new(gq_role_e role);
+      this.role = role;
+    endfunction
+  endclass
+
+  // Random mix of every exchange, drawn with randomize(), with backpressure and gaps
   task automatic t_random(gq_frame_seq q, gq_role_e role, int unsigned n);
+    localparam int unsigned GAP_REDRAW = 8;
+    localparam int unsigned READY_REDRAW = 25;
     gq_frame due_frame[$];
     longint due_cycle[$];
-    logic [3:0] others[5] = '{
-        MSG_ANNOUNCE,
-        MSG_SIGNALING,
-        MSG_PDELAY_REQ,
-        MSG_MANAGEMENT,
-        MSG_PDELAY_RESP
-    };
-    q.env.rx_ready_pct = 85;
-    q.env.tx_ready_pct = 85;
+    gq_exchange x = new(role);
+    gq_gap_spec gaps = new();
+    gq_ready_spec rx_ready = new();
+    gq_ready_spec tx_ready = new();
+    int unsigned kinds[gq_exchange_e];
+    int unsigned gap_kinds[gq_gap_kind_e];
+    int unsigned ready_kinds[gq_ready_kind_e];
+    int unsigned early = 0;
+    int unsigned one_step = 0;
     q.bring_up(role, 1, 1, 60, 200);
-    q.env.rxd.gap_percent = 10;
-    q.env.txd.gap_percent = 10;
-    q.env.rxd.ifg_max = 6;
-    q.env.txd.ifg_max = 6;
+    q.env.rx_ready = rx_ready;
+    q.env.tx_ready = tx_ready;
     for (int i = 0; i < n || due_frame.size() > 0; i++) begin
-      int unsigned r = $urandom % 100;
-      gq_stack_t st = q.stacks[$urandom%q.stacks.size()];
       gq_frame f;
 
       // send the templates that are due
@@ -1055,65 +1185,122 @@ package gq_frame_tests;
         continue;
       end
       while (q.env.model.store.size() > 40) q.env.wait_cycles(8);
-      if (r < 25 && role == ROLE_MASTER) begin
-        gq_frame_spec sync = q.spec(st, MSG_SYNC, 16'(i), OWN_PORT);
-        f = q.frame(q.fup_for(sync, urand64() >> ($urandom % 64)), "Follow_Up template");
-        f.tmpl = 1;
-        if (chance(30)) begin
-          q.send_tx(f);
-          q.send_tx(q.frame(sync, "Sync after its template"));
-        end else begin
-          q.send_tx(q.frame(sync, "Sync"));
-          due_frame.push_back(f);
-          due_cycle.push_back(q.env.cycle + urange(0, 200));
-        end
-      end else if (r < 45 && role == ROLE_MASTER) begin
-        gq_frame_spec dreq = q.spec(st, MSG_DELAY_REQ, 16'(i), PEER_PORT);
-        dreq.corr = urand64() >> ($urandom % 64);
-        q.send_rx(q.frame(dreq, "Delay_Req in"));
-        f = q.frame(q.dresp_for(dreq, -(urand64() >> ($urandom % 64))), "Delay_Resp template");
-        f.tmpl = 1;
-        due_frame.push_back(f);
-        due_cycle.push_back(q.env.cycle + urange(100, 400));
-      end else if (r < 45) begin
-        // slave side: Sync and Follow_Up in, Delay_Req out and Delay_Resp in
-        gq_frame_spec sync = q.spec(st, MSG_SYNC, 16'(i), PARENT_PORT);
-        gq_frame_spec fup = q.spec(st, MSG_FOLLOW_UP, 16'(i), PARENT_PORT);
-        gq_frame_spec dreq = q.spec(st, MSG_DELAY_REQ, 16'(i), OWN_PORT);
-        gq_frame_spec dresp = q.dresp_for(dreq, urand64());
-        dresp.src_port = PARENT_PORT;
-        q.send_rx(q.frame(sync, "Sync in"));
-        q.send_tx(q.frame(dreq, "Delay_Req out"));
-        q.env.wait_cycles(urange(20, 100));
-        q.send_rx(q.frame(fup, "Follow_Up in"));
-        q.wait_tx_drained();
-        q.send_rx(q.frame(dresp, "Delay_Resp in"));
-      end else if (r < 60) begin
-        f = q.non_ptp(urange(60, 900));
-        f.ts_req = chance(10);
-        f.err = chance(5);
-        q.send_tx(f);
-      end else if (r < 75) begin
-        f = q.non_ptp(urange(60, 900));
-        f.err = chance(5);
-        q.send_rx(f);
-      end else if (r < 88) begin
-        gq_frame_spec s = q.spec(
-            st, (r < 80) ? others[$urandom%5] : MSG_DELAY_REQ, 16'(i), OWN_PORT
-        );
-        s.corr = urand64();
-        f = q.frame(s, "other PTP out");
-        f.ts_req = chance(10);
-        f.err = chance(3);
-        q.send_tx(f);
-      end else begin
-        gq_frame_spec s = q.spec(st, others[$urandom%5], 16'(i), OTHER_PORT);
-        s.corr = urand64();
-        f = q.frame(s, "other PTP in");
-        f.err = chance(3);
-        q.send_rx(f);
+
+      // redraw the sink and gap patterns now and then
+      if (i % READY_REDRAW == 0) begin
+        q.draw_check(rx_ready.randomize(), "rx_out ready pattern");
+        q.draw_check(tx_ready.randomize(), "tx_out ready pattern");
+        ready_kinds[rx_ready.kind]++;
+        ready_kinds[tx_ready.kind]++;
       end
-      q.env.wait_cycles(urange(0, 30));
+      if (i % GAP_REDRAW == 0) begin
+        q.draw_check(gaps.randomize(), "gap pattern");
+        gap_kinds[gaps.kind]++;
+      end
+      q.draw_check(x.randomize(), "exchange");
+      kinds[x.kind]++;
+
+      case (x.kind)
+        XCH_SYNC: begin
+          gq_frame_spec sync = q.draw_ptp(MSG_SYNC, OWN_PORT);
+          gq_template_spec fup = q.draw_template(sync, OWN_PORT);
+          gq_frame tmpl = q.frame(fup, "Follow_Up template");
+          tmpl.tmpl = 1;
+          f = q.frame(sync, "Sync");
+          gaps.apply(f);
+          gaps.apply(tmpl);
+          if (!sync.flags[FLAG_TWO_STEP]) begin
+            // software sends no Follow_Up for a one-step Sync
+            one_step++;
+            q.send_tx(f);
+          end else if (fup.early) begin
+            early++;
+            q.send_tx(tmpl);
+            q.send_tx(f);
+          end else begin
+            q.send_tx(f);
+            due_frame.push_back(tmpl);
+            due_cycle.push_back(q.env.cycle + fup.delay);
+          end
+        end
+        XCH_DELAY: begin
+          gq_frame_spec dreq = q.draw_dreq(PEER_PORT);
+          gq_template_spec dresp = q.draw_template(dreq, OWN_PORT);
+          gq_frame tmpl = q.frame(dresp, "Delay_Resp template");
+          tmpl.tmpl = 1;
+          gaps.apply(tmpl);
+          f = q.frame(dreq, "Delay_Req in");
+          gaps.apply(f);
+          q.send_rx(f);
+          due_frame.push_back(tmpl);
+          due_cycle.push_back(q.env.cycle + 100 + dresp.delay);
+        end
+        XCH_SLAVE: begin
+          // Sync and Follow_Up in, Delay_Req out and Delay_Resp in
+          gq_frame_spec sync = q.draw_ptp(MSG_SYNC, PARENT_PORT);
+          gq_template_spec fup = q.draw_template(sync, PARENT_PORT);
+          gq_frame_spec dreq = q.draw_dreq(OWN_PORT);
+          gq_template_spec dresp = q.draw_template(dreq, PARENT_PORT);
+          f = q.frame(sync, "Sync in");
+          gaps.apply(f);
+          q.send_rx(f);
+          f = q.frame(dreq, "Delay_Req out");
+          gaps.apply(f);
+          q.send_tx(f);
+          q.env.wait_cycles(20 + fup.delay / 4);
+          f = q.frame(fup, "Follow_Up in");
+          gaps.apply(f);
+          q.send_rx(f);
+          q.wait_tx_drained();
+          f = q.frame(dresp, "Delay_Resp in");
+          gaps.apply(f);
+          q.send_rx(f);
+        end
+        XCH_TX_OTHER, XCH_RX_OTHER: begin
+          gq_other_spec s = new();
+          q.draw_check(s.randomize(), "non-PTP frame");
+          f = q.frame(s, "non-PTP");
+          gaps.apply(f);
+          f.err = x.err;
+          if (x.kind == XCH_TX_OTHER) begin
+            f.ts_req = x.ts_req;
+            q.send_tx(f);
+          end else begin
+            q.send_rx(f);
+          end
+        end
+        XCH_TX_PTP: begin
+          gq_frame_spec s = x.tx_dreq ? q.draw_dreq(OWN_PORT) : q.draw_other_ptp(OWN_PORT);
+          f = q.frame(s, "other PTP out");
+          gaps.apply(f);
+          f.ts_req = x.ts_req;
+          f.err = x.err;
+          q.send_tx(f);
+        end
+        default: begin
+          f = q.frame(q.draw_other_ptp(OTHER_PORT), "other PTP in");
+          gaps.apply(f);
+          f.err = x.err;
+          q.send_rx(f);
+        end
+      endcase
+      q.env.wait_cycles(x.idle);
+    end
+    q.stats.report();
+    q.stats.check_spread();
+    begin
+      string line = "";
+      foreach (kinds[k]) line = {line, $sformatf(" %s %0d", k.name(), kinds[k])};
+      gq_report::info({"random: exchanges", line});
+      line = "";
+      foreach (gap_kinds[k]) line = {line, $sformatf(" %s %0d", k.name(), gap_kinds[k])};
+      foreach (ready_kinds[k]) line = {line, $sformatf(" %s %0d", k.name(), ready_kinds[k])};
+      gq_report::info($sformatf(
+                      "random:%s; rx_out stalled %0d cycles, tx_out %0d; %0d early templates, %0d one-step Syncs",
+                      line, rx_ready.stall_cycles, tx_ready.stall_cycles, early, one_step));
+      gq_report::info($sformatf(
+                      "random: %0d sequenceId draws, %0d within 2 of the wrap, %0d drawn again and %0d moved because still in use",
+                      q.seq_draws, q.seq_wrap_draws, q.seq_redraws, q.seq_forced));
     end
     q.env.finish(1);
   endtask
