@@ -93,6 +93,9 @@ package gq_lock_tests;
     real txo_frac;
     gq_bytes_t txo_data;
     int unsigned tx_ready_pct = 85;
+    // drawn sink patterns replace the fixed percentages when set
+    gq_ready_spec rx_sink;
+    gq_ready_spec tx_sink;
     int unsigned tx_lanes[4];
     int unsigned tx_bins[PHASE_BINS];
     int unsigned tx_wire_waits = 0;
@@ -371,7 +374,10 @@ package gq_lock_tests;
       // rx_out: stall bursts and random single-cycle stalls, never filling the buffer
       if (rx_beats_in - rx_beats_out >= rx_hold_max) begin
         rx_stall_left = 0;
+        if (rx_sink != null) rx_sink.stall_left = 0;
         ready = 1;
+      end else if (rx_sink != null) begin
+        ready = rx_sink.next();
       end else if (rx_stall_left > 0) begin
         rx_stall_left--;
         ready = 0;
@@ -387,7 +393,7 @@ package gq_lock_tests;
       // tx_out: a new frame may start only where the wire is free within the cycle
       tx_may_start = 0;
       if (txo_in_frame) begin
-        ready = chance(tx_ready_pct);
+        ready = tx_ready_next();
       end else begin
         real earliest = tx_wire_free - tx_latency_true;
         real t_next = t_of(next);
@@ -396,7 +402,7 @@ package gq_lock_tests;
           tx_wire_waits++;
         end else begin
           real phase_units;
-          ready = chance(tx_ready_pct);
+          ready = tx_ready_next();
           if (earliest > t_next) tx_phase_next = earliest - t_next;
           else tx_phase_next = urand_real() * clock_true;
           tx_frac_next = tx_phase_next / clock_true;
@@ -409,6 +415,10 @@ package gq_lock_tests;
       tx_out.cb.tready   <= ready;
       port.cb.tx_ts_lane <= tx_lane_next;
       port.cb.tx_ts_pcs  <= tx_pcs_next;
+    endfunction
+
+    function bit tx_ready_next();
+      return (tx_sink != null) ? tx_sink.next() : chance(tx_ready_pct);
     endfunction
 
     // Registers
@@ -483,24 +493,6 @@ package gq_lock_tests;
     endfunction
   endclass
 
-  // Build a short frame of a random header stack
-  function automatic gq_frame_spec random_spec(logic [3:0] msg_type, logic [15:0] seq,
-                                               logic [79:0] src_port);
-    gq_frame_spec s = new();
-    int unsigned  draw;
-    draw = $urandom % 100;
-    s.encap = (draw < 70) ? ENCAP_L2 : (draw < 85) ? ENCAP_UDP4 : ENCAP_UDP6;
-    draw = $urandom % 100;
-    s.vlans = (draw < 70) ? 0 : (draw < 90) ? 1 : 2;
-    s.msg_type = msg_type;
-    s.seq = seq;
-    s.domain = DOMAIN;
-    s.src_port = src_port;
-    s.flags = (msg_type == MSG_SYNC) ? 16'h0200 : 16'h0000;
-    s.udp_dport = (msg_type inside {MSG_SYNC, MSG_DELAY_REQ}) ? UDP_PTP_EVENT : UDP_PTP_GENERAL;
-    return s;
-  endfunction
-
   function automatic gq_frame make_frame(gq_frame_spec s, string name);
     gq_frame f = new(name);
     f.data = s.build();
@@ -515,6 +507,24 @@ package gq_lock_tests;
     s.pad_to = len;
     return make_frame(s, name);
   endfunction
+
+  // Length and mix of one burst of the accuracy tests
+  class gq_acc_burst;
+    rand int unsigned length;
+    rand int unsigned filler_percent;
+    rand int unsigned idle_tenths;
+    real idle_ns;
+
+    constraint c_burst {
+      length dist {[16 : 64] :/ 1, [65 : 256] :/ 3};
+      filler_percent dist {0 := 1, [1 : 40] :/ 3};
+      idle_tenths dist {0 := 1, [1 : 30] :/ 3, [31 : 100] :/ 1};
+    }
+
+    function void post_randomize();
+      idle_ns = real'(idle_tenths) / 10.0;
+    endfunction
+  endclass
 
   // Timestamp accuracy against the continuous-time PHY model
   class gq_acc_bench extends gq_ct_env;
@@ -542,6 +552,9 @@ package gq_lock_tests;
     int unsigned syncs_out = 0;
     int unsigned fups_out = 0;
     bit first_tx_seen = 0;
+    gq_spec_stats rx_stats = new("acc ingress bursts");
+    gq_spec_stats tx_stats = new("acc egress bursts");
+    int unsigned bursts = 0;
 
     function new(string test_name, virtual gq_apb_vif apb_vif,
                  virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
@@ -667,51 +680,90 @@ package gq_lock_tests;
       end
     endfunction
 
-    // Ingress frames back to back at line rate with a random idle tail
+    // Ingress frames back to back at line rate with a random idle tail, one draw per burst
     task automatic rx_traffic(real t_start);
       real t = t_start;
-      for (int unsigned i = 0; i < frames; i++) begin
-        gq_frame f;
-        int unsigned kind = $urandom % 10;
-        int unsigned seq = $urandom;
-        while (rx_plan_q.size() >= 8) @(port.cb);
-        if (kind < 2) f = filler(urange(60, 100), "non-PTP");
-        else
-          f = make_frame(
-              random_spec(
-                  (kind < 6) ? MSG_SYNC : (kind < 8) ? MSG_FOLLOW_UP : MSG_DELAY_RESP,
-                  16'(seq),
-                  GM_PORT
-              ),
-              "rx PTP"
-          );
-        plan_rx(f, t);
-        t += wire_ns(f.data.size()) + urand_real() * 3.0;
+      int unsigned sent = 0;
+      gq_acc_burst burst = new();
+      gq_frame_spec s = new();
+      s.home_domain = DOMAIN;
+      s.c_payload_mix.constraint_mode(0);
+      rx_sink = new();
+      while (sent < frames) begin
+        draw_check(burst.randomize(), "ingress burst");
+        draw_check(s.randomize() with {
+          src_port == GM_PORT;
+          payload_extra <= 32;
+        }, "ingress burst stack");
+        draw_check(rx_sink.randomize() with {stall_max <= 24;}, "rx_out ready pattern");
+        rx_stats.note(s);
+        bursts++;
+        for (int unsigned k = 0; k < burst.length && sent < frames; k++) begin
+          gq_frame f;
+          int unsigned kind = urange(0, 99);
+          while (rx_plan_q.size() >= 8) @(port.cb);
+          if (kind < burst.filler_percent) begin
+            f = filler(urange(60, 100), "non-PTP");
+          end else begin
+            kind = urange(0, 99);
+            s.msg_type = (kind < 50) ? MSG_SYNC : (kind < 75) ? MSG_FOLLOW_UP : MSG_DELAY_RESP;
+            s.seq = 16'(urange(0, 65535));
+            f = make_frame(s, "rx PTP");
+          end
+          plan_rx(f, t);
+          t += wire_ns(f.data.size()) + urand_real() * burst.idle_ns;
+          sent++;
+        end
       end
     endtask
 
-    // Two-step Syncs each with a Follow_Up template
+    // Two-step Syncs each with a Follow_Up template, one draw of each per burst
     task automatic tx_traffic();
-      for (int unsigned i = 0; i < frames; i++) begin
-        gq_frame_spec s = random_spec(MSG_SYNC, 16'(i), OWN_PORT);
-        gq_frame_spec t = random_spec(MSG_FOLLOW_UP, 16'(i), OWN_PORT);
-        gq_frame sync_frame;
-        gq_frame tmpl;
-        t.encap = s.encap;
-        t.vlans = s.vlans;
-        t.corr = 64'd0;
-        sync_frame = make_frame(s, "Sync");
-        tmpl = make_frame(t, "Follow_Up template");
-        tmpl.tmpl = 1;
-        while (txd.queue.size() >= 2 || outstanding >= 8) @(port.cb);
-        outstanding++;
-        txd.send(sync_frame);
-        txd.send(tmpl);
-        if (i % 20000 == 0 && i > 0)
-          gq_report::info($sformatf("acc: %0d Syncs sent, ingress %0d frames checked", i, rx_frames
-                          ));
+      int unsigned i = 0;
+      gq_acc_burst burst = new();
+      gq_frame_spec s = new();
+      gq_template_spec t = new(s, OWN_PORT);
+      s.home_domain = DOMAIN;
+      s.c_payload_mix.constraint_mode(0);
+      s.c_flags_mix.constraint_mode(0);
+      t.c_corr_mix.constraint_mode(0);
+      tx_sink = new();
+      while (i < frames) begin
+        draw_check(burst.randomize(), "egress burst");
+        draw_check(s.randomize() with {
+          msg_type == MSG_SYNC;
+          src_port == OWN_PORT;
+          flags[FLAG_TWO_STEP] == 1'b1;
+          payload_extra <= 32;
+        }, "egress burst Sync");
+        // The template base stays zero, so the Follow_Up carries t1 alone
+        draw_check(t.randomize() with {corr == 64'd0;}, "egress burst template");
+        draw_check(tx_sink.randomize(), "tx_out ready pattern");
+        tx_stats.note(s);
+        for (int unsigned k = 0; k < burst.length && i < frames; k++) begin
+          gq_frame sync_frame;
+          gq_frame tmpl;
+          s.seq = 16'(i);
+          t.seq = 16'(i);
+          sync_frame = make_frame(s, "Sync");
+          tmpl = make_frame(t, "Follow_Up template");
+          tmpl.tmpl = 1;
+          while (txd.queue.size() >= 2 || outstanding >= 8) @(port.cb);
+          outstanding++;
+          txd.send(sync_frame);
+          txd.send(tmpl);
+          i++;
+          if (i % 20000 == 0)
+            gq_report::info($sformatf(
+                            "acc: %0d Syncs sent in %0d bursts, ingress %0d frames checked", i,
+                            tx_stats.frames, rx_frames));
+        end
       end
     endtask
+
+    function void draw_check(bit ok, string what);
+      gq_report::check(ok, {"randomize() of the ", what});
+    endfunction
 
     task automatic run_test(logic [INCR_W-1:0] incr_value, logic [19:0] lane_time, real rx_lat,
                             real tx_lat);
@@ -774,6 +826,13 @@ package gq_lock_tests;
                        "egress Syncs checked %0d of %0d", tx_frames, frames));
       gq_report::check(phy.underruns == 0 && phy.uncovered == 0,
                        "every start phase had a lane and correction that cover it");
+      rx_stats.report();
+      tx_stats.report();
+      rx_stats.check_spread();
+      gq_report::check(tx_stats.frames > 0, "egress bursts drawn");
+      gq_report::info($sformatf(
+                      "acc: %0d ingress and %0d egress bursts, rx_out stalled by the drawn pattern %0d cycles, tx_out %0d",
+                      bursts, tx_stats.frames, rx_sink.stall_cycles, tx_sink.stall_cycles));
       check_phases("ingress", rx_lanes, rx_bins, incr_ns(incr) * UNITS_PER_NS);
       check_phases("egress", tx_lanes, tx_bins, incr_ns(incr) * UNITS_PER_NS);
       gq_report::info($sformatf(
