@@ -1,6 +1,103 @@
 Verification
 ============
 
+Testbench
+---------
+
+The frame tests and the timestamp accuracy tests run in the single-port
+harness ``gq_tb_single``. Their stimulus comes from description classes in
+``dv/tb/gq_frame_pkg.sv``, whose fields are ``rand`` and whose weights sit in
+named constraint blocks. A random test draws a description with
+``randomize()``, and a directed variant adds its own constraints with
+``randomize() with {...}``. The description then builds the frame bytes, and
+the port model (``dv/tb/gq_port_model.sv``) and the scoreboard
+(``dv/tb/gq_frame_scoreboard.sv``) predict every output from those bytes, so
+no test needs to know what it drew.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Draws
+   * - ``gq_frame_spec``
+     - A PTP frame. Encapsulation L2, UDP over IPv4 and UDP over IPv6 in the
+       ratio 3:4:3, and zero, one or two VLAN tags in the ratio 2:1:2 with
+       each TPID 0x8100 or 0x88A8. IPv4 frames have IHL 5, 6 to 14 and 15 in
+       the ratio 3:4:3, and one in ten has a zero UDP checksum. Nine frames
+       in ten use the test's own domain, and nine Syncs in ten are two-step.
+       sequenceId falls within 2 of 65535 and within 2 of 0 with 20% each.
+       correctionField is 2^63 - 1 or -2^63 with 10% each, within 2^16 of
+       either limit with 10% each, within 2^16 of zero with 40%, and
+       elsewhere with 20%. The nanoseconds of the body timestamp are within
+       10 of the rollover at 10^9 in 60% of frames. The payload is empty, 1
+       to 32 bytes or 33 to 400 bytes in the ratio 3:1:1.
+   * - ``gq_other_spec``
+     - A frame that is not PTP: another EtherType, or UDP over IPv4 or IPv6
+       to a port other than 319 and 320, in the ratio 2:1:1, padded to at
+       least 60 to 64, 65 to 300 or 301 to 1500 bytes in the ratio 3:4:3.
+   * - ``gq_dreq_spec``
+     - A Delay_Req with the weights of ``gq_frame_spec``.
+   * - ``gq_template_spec``
+     - A Follow_Up or Delay_Resp that answers a drawn Sync or Delay_Req. The
+       header stack and the key are copied from that frame after the draw,
+       and the correctionField base has the weights above. Three Follow_Up
+       templates in ten go out ahead of their Sync. The others wait 0 to 20,
+       21 to 200 or 201 to 400 cycles (ratio 3:5:2), and a Delay_Resp
+       template waits 100 cycles more. The payload stays within one template
+       slot.
+   * - ``gq_gap_spec``
+     - Idle cycles in front of each beat of a frame: none, sparse, before
+       every beat or long (ratio 5:3:1:1), with 0, 1 to 6 or 7 to 40 idle
+       cycles before the first beat (ratio 4:4:2).
+   * - ``gq_ready_spec``
+     - The ``tready`` pattern of a sink: always ready, ready at random, or
+       ready with stall bursts (ratio 2:5:3), at 50% to 99% ready and with
+       bursts of up to 40 cycles.
+
+The frame tests ``frm_random_master`` and ``frm_random_slave`` draw one
+exchange (class ``gq_exchange`` in ``dv/tb/gq_frame_tests.sv``) and each of
+its frames with its own ``randomize()`` call, and they draw a new gap pattern
+every 8 exchanges and new sink patterns every 25. A sequenceId that is still
+open in the store or was sent in the last 3,000 cycles is drawn again,
+because two exchanges on one key could race through the store arbiter and
+leave the outcome free. The accuracy tests ``acc_*`` draw one burst of 16 to
+256 frames at a time, its header stack, its template and its sink pattern,
+and take the sequenceId and message type of each frame inside the burst from
+``$urandom``. Verilator runs about 100 ``randomize()`` calls a second, and
+fewer on a loaded machine, so a draw per frame there would dominate the run.
+
+At the end, each random test prints what it drew: the frames per header
+stack and number of tags, the IHL values, sequenceIds next to the wrap,
+correctionFields at and near both limits and near zero, body timestamps next
+to a rollover, and the exchange, gap and sink pattern counts. The test fails
+when any of the nine header stacks, IHL 5 or 15, either side of the
+sequenceId wrap, either correctionField limit, a correctionField near zero
+or a body timestamp next to a rollover was never drawn.
+
+Seeds and draws
+~~~~~~~~~~~~~~~
+
+``+SEED`` seeds the simulation's random generator before any description is
+created, and every object's ``randomize()`` draws from it, so the same seed
+repeats the same run. Note these limits of Verilator 5.052, which the classes
+work around:
+
+* A ``dist`` picks its bucket before the solver sees the other constraints.
+  A ``randomize() with`` that fixes a weighted field therefore fails unless
+  that field's weight block is switched off with ``constraint_mode(0)``. The
+  classes keep each weight in its own block for this reason, and every draw
+  is checked, so a failed draw is a test error.
+* Array size constraints are mishandled, so payloads are sized by the scalar
+  ``payload_extra`` and filled in ``post_randomize``.
+* ``$urandom`` called directly inside ``if`` or ``case`` in a loop gives
+  skewed values, so every procedural draw goes through a function
+  (``urange``, ``chance``, ``chance_per_mille``, ``urand64`` and
+  ``urand_byte``).
+* A package that calls ``randomize()`` ahead of the first use of
+  ``semaphore`` hides the standard package, so the scoreboard names
+  ``std::semaphore`` in full.
+
 Coverage
 --------
 
