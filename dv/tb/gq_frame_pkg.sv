@@ -326,62 +326,87 @@ package gq_frame_pkg;
 
   // Header stack and PTP fields of a generated frame
   class gq_frame_spec;
-    rand gq_encap_e           encap            = ENCAP_L2;
-    bit                       non_ptp          = 0;
-    rand int unsigned         vlans            = 0;
-    rand logic        [ 15:0] tpid         [2] = '{ETH_VLAN_S, ETH_VLAN_C};
-    rand logic        [ 15:0] tci          [2] = '{16'h0064, 16'h00C8};
-    rand int unsigned         ihl              = 5;
-    int unsigned              ihl_field        = 5;
-    bit                       ipv4_frag        = 0;
-    logic             [  7:0] ip_proto         = 8'd17;
-    rand logic        [ 15:0] udp_dport        = UDP_PTP_EVENT;
-    rand bit                  udp_zero_csum    = 0;
-    rand logic        [ 15:0] ethertype        = 16'h0800;
-    logic             [ 47:0] dst_mac          = 48'h011B_1900_0000;
-    logic             [ 47:0] src_mac          = 48'h0200_0000_0001;
-    logic             [ 31:0] ip4_src          = 32'hC0A8_0001;
-    logic             [ 31:0] ip4_dst          = 32'hE000_0181;
-    logic             [127:0] ip6_src          = 128'hFE80_0000_0000_0000_0000_00FF_FE00_0001;
-    logic             [127:0] ip6_dst          = 128'hFF0E_0000_0000_0000_0000_0000_0000_0181;
-    rand logic        [  3:0] msg_type         = MSG_SYNC;
-    logic             [  3:0] version          = 4'd2;
-    rand logic        [  7:0] domain           = 8'd0;
-    rand logic        [ 15:0] flags            = 16'h0200;
-    rand logic        [ 63:0] corr             = 64'd0;
-    logic             [ 31:0] type_specific    = 32'd0;
-    rand logic        [ 79:0] src_port         = 80'h0;
-    rand logic        [ 15:0] seq              = 16'd0;
-    rand logic        [ 79:0] body_ts          = 80'h0;
-    rand logic        [ 79:0] req_port         = 80'h0;
-    rand int unsigned         payload_extra    = 0;
-    int unsigned              pad_to           = 60;
-    int                       truncate_to      = -1;
+    rand gq_encap_e           encap             = ENCAP_L2;
+    bit                       non_ptp           = 0;
+    rand int unsigned         vlans             = 0;
+    rand logic        [ 15:0] tpid         [2]  = '{ETH_VLAN_S, ETH_VLAN_C};
+    rand logic        [ 15:0] tci          [2]  = '{16'h0064, 16'h00C8};
+    rand int unsigned         ihl               = 5;
+    int unsigned              ihl_field         = 5;
+    bit                       ipv4_frag         = 0;
+    logic             [  7:0] ip_proto          = 8'd17;
+    rand logic        [ 15:0] udp_dport         = UDP_PTP_EVENT;
+    rand bit                  udp_zero_csum     = 0;
+    rand logic        [ 15:0] ethertype         = 16'h0800;
+    logic             [ 47:0] dst_mac           = 48'h011B_1900_0000;
+    logic             [ 47:0] src_mac           = 48'h0200_0000_0001;
+    logic             [ 31:0] ip4_src           = 32'hC0A8_0001;
+    logic             [ 31:0] ip4_dst           = 32'hE000_0181;
+    logic             [127:0] ip6_src           = 128'hFE80_0000_0000_0000_0000_00FF_FE00_0001;
+    logic             [127:0] ip6_dst           = 128'hFF0E_0000_0000_0000_0000_0000_0000_0181;
+    rand logic        [  3:0] msg_type          = MSG_SYNC;
+    logic             [  3:0] version           = 4'd2;
+    rand logic        [  7:0] domain            = 8'd0;
+    rand logic        [ 15:0] flags             = 16'h0200;
+    rand logic        [ 63:0] corr              = 64'd0;
+    logic             [ 31:0] type_specific     = 32'd0;
+    rand logic        [ 79:0] src_port          = 80'h0;
+    rand logic        [ 15:0] seq               = 16'd0;
+    rand logic        [ 79:0] body_ts           = 80'h0;
+    rand logic        [ 79:0] req_port          = 80'h0;
+    rand int unsigned         payload_extra     = 0;
+    int unsigned              pad_to            = 60;
+    int                       truncate_to       = -1;
     logic             [  7:0] payload      [$];
     // domain that most random frames use
-    logic             [  7:0] home_domain      = 8'd0;
+    logic             [  7:0] home_domain       = 8'd0;
 
     // Legal header stacks
     constraint c_stack {
       encap != ENCAP_NONE;
       vlans <= 2;
       foreach (tpid[i]) tpid[i] inside {ETH_VLAN_C, ETH_VLAN_S};
-      if (encap == ENCAP_UDP4) ihl inside {[5 : 15]};
-      else ihl == 5;
+      if (encap == ENCAP_UDP4)
+      ihl inside {[5 : 15]};
+      else
+      ihl == 5;
       if (encap != ENCAP_UDP4) udp_zero_csum == 1'b0;
       payload_extra <= 1400;
     }
 
-    constraint c_encap_mix {encap dist {ENCAP_L2 := 3, ENCAP_UDP4 := 4, ENCAP_UDP6 := 3};}
+    constraint c_encap_mix {
+      encap dist {
+        ENCAP_L2   := 3,
+        ENCAP_UDP4 := 4,
+        ENCAP_UDP6 := 3
+      };
+    }
 
     constraint c_tag_mix {
-      vlans dist {0 := 2, 1 := 1, 2 := 2};
-      foreach (tpid[i]) tpid[i] dist {ETH_VLAN_C := 1, ETH_VLAN_S := 1};
+      vlans dist {
+        0 := 2,
+        1 := 1,
+        2 := 2
+      };
+      foreach (tpid[i])
+      tpid[i] dist {
+        ETH_VLAN_C := 1,
+        ETH_VLAN_S := 1
+      };
     }
 
     constraint c_ihl_mix {
-      if (encap == ENCAP_UDP4) ihl dist {5 := 3, [6 : 14] :/ 4, 15 := 3};
-      if (encap == ENCAP_UDP4) udp_zero_csum dist {1'b0 := 9, 1'b1 := 1};
+      if (encap == ENCAP_UDP4)
+      ihl dist {
+        5 := 3,
+        [6 : 14] :/ 4,
+        15 := 3
+      };
+      if (encap == ENCAP_UDP4)
+      udp_zero_csum dist {
+        1'b0 := 9,
+        1'b1 := 1
+      };
     }
 
     // PTP message fields
@@ -393,15 +418,28 @@ package gq_frame_pkg;
       body_ts[31:0] < NS_PER_SEC;
     }
 
-    constraint c_domain_mix {domain dist {home_domain := 9, [8'd0 : 8'd255] :/ 1};}
+    constraint c_domain_mix {
+      domain dist {
+        home_domain := 9,
+        [8'd0 : 8'd255] :/ 1
+      };
+    }
 
     constraint c_flags_mix {
-      if (msg_type == MSG_SYNC) flags[FLAG_TWO_STEP] dist {1'b1 := 9, 1'b0 := 1};
+      if (msg_type == MSG_SYNC)
+      flags[FLAG_TWO_STEP] dist {
+        1'b1 := 9,
+        1'b0 := 1
+      };
     }
 
     // sequenceId piles up on both sides of the wrap
     constraint c_seq_mix {
-      seq dist {[16'd65533 : 16'd65535] :/ 2, [16'd0 : 16'd2] :/ 2, [16'd3 : 16'd65532] :/ 6};
+      seq dist {
+        [16'd65533 : 16'd65535] :/ 2,
+        [16'd0 : 16'd2] :/ 2,
+        [16'd3 : 16'd65532] :/ 6
+      };
     }
 
     // correctionField at and near both saturation limits and around zero
@@ -427,12 +465,18 @@ package gq_frame_pkg;
       };
     }
 
-    constraint c_payload_mix {payload_extra dist {0 := 6, [1 : 32] :/ 2, [33 : 400] :/ 2};}
+    constraint c_payload_mix {
+      payload_extra dist {
+        0 := 6,
+        [1 : 32] :/ 2,
+        [33 : 400] :/ 2
+      };
+    }
 
     // Size and fill the payload here, because the solver mishandles array sizes
     function void post_randomize();
       ihl_field = ihl;
-      non_ptp = (encap == ENCAP_NONE);
+      non_ptp   = (encap == ENCAP_NONE);
       payload.delete();
       repeat (payload_extra) payload.push_back(urand_byte());
     endfunction
@@ -475,7 +519,8 @@ package gq_frame_pkg;
       m.push_back(8'h7F);
       push_field(m, 10, body_ts);
       if (len >= 54) push_field(m, 10, req_port);
-      for (int k = 0; m.size() < len; k++) m.push_back((k < payload.size()) ? payload[k] : 8'(m.size()));
+      for (int k = 0; m.size() < len; k++)
+      m.push_back((k < payload.size()) ? payload[k] : 8'(m.size()));
       return m;
     endfunction
 
@@ -571,14 +616,22 @@ package gq_frame_pkg;
     rand int unsigned length;
 
     constraint c_other {
-      encap dist {ENCAP_NONE := 2, ENCAP_UDP4 := 1, ENCAP_UDP6 := 1};
+      encap dist {
+        ENCAP_NONE := 2,
+        ENCAP_UDP4 := 1,
+        ENCAP_UDP6 := 1
+      };
       vlans <= 2;
       foreach (tpid[i]) tpid[i] inside {ETH_VLAN_C, ETH_VLAN_S};
       ihl == 5;
       udp_zero_csum == 1'b0;
       ethertype inside {16'h0806, 16'h88CC, 16'h88B5, 16'h22F0};
       !(udp_dport inside {UDP_PTP_EVENT, UDP_PTP_GENERAL});
-      length dist {[60 : 64] :/ 3, [65 : 300] :/ 4, [301 : 1500] :/ 3};
+      length dist {
+        [ 60 :   64] :/ 3,
+        [ 65 :  300] :/ 4,
+        [301 : 1500] :/ 3
+      };
       payload_extra == ((length > 120) ? length - 120 : 0);
     }
 
@@ -610,12 +663,24 @@ package gq_frame_pkg;
     rand int unsigned delay;
 
     constraint c_timing {
-      early dist {1'b1 := 3, 1'b0 := 7};
-      delay dist {[0 : 20] :/ 3, [21 : 200] :/ 5, [201 : 400] :/ 2};
+      early dist {
+        1'b1 := 3,
+        1'b0 := 7
+      };
+      delay dist {
+        [  0 :  20] :/ 3,
+        [ 21 : 200] :/ 5,
+        [201 : 400] :/ 2
+      };
     }
 
     // Stay inside one template slot of 8 beats
-    constraint c_template_size {payload_extra dist {0 := 7, [1 : 64] :/ 3};}
+    constraint c_template_size {
+      payload_extra dist {
+        0 := 7,
+        [1 : 64] :/ 3
+      };
+    }
 
     function new(gq_frame_spec event_spec = null, logic [79:0] responder = '0);
       this.event_spec = event_spec;
@@ -715,16 +780,33 @@ package gq_frame_pkg;
 
   class gq_gap_spec;
     rand gq_gap_kind_e kind;
-    rand int unsigned ifg;
-    rand int unsigned percent;
-    rand int unsigned gap_max;
+    rand int unsigned  ifg;
+    rand int unsigned  percent;
+    rand int unsigned  gap_max;
 
-    constraint c_kind {kind dist {GAPS_NONE := 5, GAPS_SPARSE := 3, GAPS_EVERY_BEAT := 1, GAPS_LONG := 1};}
+    constraint c_kind {
+      kind dist {
+        GAPS_NONE := 5,
+        GAPS_SPARSE := 3,
+        GAPS_EVERY_BEAT := 1,
+        GAPS_LONG := 1
+      };
+    }
 
     constraint c_sizes {
-      ifg dist {0 := 4, [1 : 6] :/ 4, [7 : 40] :/ 2};
-      percent dist {[5 : 20] :/ 2, [21 : 60] :/ 1};
-      gap_max dist {[1 : 3] :/ 2, [4 : 12] :/ 1};
+      ifg dist {
+        0 := 4,
+        [1 : 6] :/ 4,
+        [7 : 40] :/ 2
+      };
+      percent dist {
+        [ 5 : 20] :/ 2,
+        [21 : 60] :/ 1
+      };
+      gap_max dist {
+        [1 :  3] :/ 2,
+        [4 : 12] :/ 1
+      };
     }
 
     // Draw one gap per beat of the frame from the pattern
@@ -759,10 +841,20 @@ package gq_frame_pkg;
     int unsigned stall_left = 0;
     int unsigned stall_cycles = 0;
 
-    constraint c_kind {kind dist {READY_ALWAYS := 2, READY_RANDOM := 5, READY_BURSTS := 3};}
+    constraint c_kind {
+      kind dist {
+        READY_ALWAYS := 2,
+        READY_RANDOM := 5,
+        READY_BURSTS := 3
+      };
+    }
 
     constraint c_sizes {
-      percent dist {[50 : 69] :/ 1, [70 : 89] :/ 2, [90 : 99] :/ 2};
+      percent dist {
+        [50 : 69] :/ 1,
+        [70 : 89] :/ 2,
+        [90 : 99] :/ 2
+      };
       stall_per_mille inside {[2 : 60]};
       stall_max inside {[2 : 40]};
     }
@@ -825,7 +917,7 @@ package gq_frame_pkg;
       stack[s.encap][s.vlans]++;
       if (s.encap == ENCAP_UDP4) ihl[s.ihl]++;
       if (s.encap == ENCAP_UDP4 && s.udp_zero_csum) zero_csum++;
-      if (s.vlans == 2) tag_order[s.tpid[0] == ETH_VLAN_S]++;
+      if (s.vlans == 2) tag_order[s.tpid[0]==ETH_VLAN_S]++;
       if (s.seq >= 16'd65533) seq_near_max++;
       if (s.seq <= 16'd2) seq_near_zero++;
       if (s.corr == 64'h7FFF_FFFF_FFFF_FFFF) corr_max++;
@@ -836,44 +928,65 @@ package gq_frame_pkg;
       if (s.body_ts[31:0] >= 32'd999_999_990 || s.body_ts[31:0] < 32'd10) body_rollover++;
       if (s.domain != s.home_domain) foreign_domain++;
       if (s.msg_type == MSG_SYNC && !s.flags[FLAG_TWO_STEP]) one_step++;
-      payload[(s.payload_extra == 0) ? 0 : (s.payload_extra <= 32) ? 1 : 2]++;
+      payload[(s.payload_extra==0)?0 : (s.payload_extra<=32)?1 : 2]++;
     endfunction
 
     function void report();
       string names[3] = '{"L2", "UDP4", "UDP6"};
       string line = "";
       for (int e = 0; e < 3; e++)
-        line = {line, $sformatf(" %s %0d/%0d/%0d", names[e], stack[e][0], stack[e][1], stack[e][2])};
+      line = {line, $sformatf(" %s %0d/%0d/%0d", names[e], stack[e][0], stack[e][1], stack[e][2])};
       gq_report::info($sformatf("%s: %0d draws by stack and 0/1/2 tags:%s", who, frames, line));
       line = "";
       for (int i = 5; i <= 15; i++) line = {line, $sformatf(" %0d", ihl[i])};
       gq_report::info($sformatf(
-                      "%s: IHL 5 to 15:%s, zero UDP checksum %0d, double tags C-S %0d S-C %0d", who,
-                      line, zero_csum, tag_order[0], tag_order[1]));
+                      "%s: IHL 5 to 15:%s, zero UDP checksum %0d, double tags C-S %0d S-C %0d",
+                      who,
+                      line,
+                      zero_csum,
+                      tag_order[0],
+                      tag_order[1]
+                      ));
       gq_report::info($sformatf(
                       "%s: sequenceId within 2 of 65535 %0d, within 2 of 0 %0d; body ns within 10 of a rollover %0d",
-                      who, seq_near_max, seq_near_zero, body_rollover));
+                      who,
+                      seq_near_max,
+                      seq_near_zero,
+                      body_rollover
+                      ));
       gq_report::info($sformatf(
                       "%s: correctionField at +max %0d, at -max %0d, within 2^16 of +max %0d, of -max %0d, of zero %0d",
-                      who, corr_max, corr_min, corr_near_max, corr_near_min, corr_near_zero));
+                      who,
+                      corr_max,
+                      corr_min,
+                      corr_near_max,
+                      corr_near_min,
+                      corr_near_zero
+                      ));
       gq_report::info($sformatf(
                       "%s: foreign domain %0d, one-step Sync %0d, payload none/short/long %0d/%0d/%0d",
-                      who, foreign_domain, one_step, payload[0], payload[1], payload[2]));
+                      who,
+                      foreign_domain,
+                      one_step,
+                      payload[0],
+                      payload[1],
+                      payload[2]
+                      ));
     endfunction
 
     // Every stack and every weighted corner was drawn
     function void check_spread();
       for (int e = 0; e < 3; e++)
       for (int v = 0; v < 3; v++)
-      gq_report::check(stack[e][v] > 0, $sformatf("%s: encapsulation %0d with %0d tags drawn", who,
-                                                   e, v));
+      gq_report::check(stack[e][v] > 0, $sformatf(
+                       "%s: encapsulation %0d with %0d tags drawn", who, e, v));
       gq_report::check(ihl[5] > 0 && ihl[15] > 0, $sformatf("%s: IHL 5 and 15 drawn", who));
       gq_report::check(seq_near_max > 0 && seq_near_zero > 0, $sformatf(
                        "%s: sequenceIds next to the wrap drawn", who));
       gq_report::check(corr_max > 0 && corr_min > 0 && corr_near_zero > 0, $sformatf(
                        "%s: correctionField at both limits and near zero drawn", who));
-      gq_report::check(body_rollover > 0, $sformatf("%s: body timestamps next to a rollover drawn",
-                                                     who));
+      gq_report::check(body_rollover > 0, $sformatf(
+                       "%s: body timestamps next to a rollover drawn", who));
     endfunction
   endclass
 

@@ -226,7 +226,9 @@ package gq_frame_tests;
 
     // Keep the last draw, moved off the wrap if every try was still in use
     function void take_seq(gq_frame_spec s);
-      while (seq_busy(s.seq)) begin
+      while (seq_busy(
+          s.seq
+      )) begin
         s.seq = 16'(urange(3, 65532));
         seq_forced++;
       end
@@ -238,10 +240,12 @@ package gq_frame_tests;
       gq_frame_spec s = new();
       s.home_domain = DOMAIN;
       for (int tries = 0; tries < SEQ_TRIES; tries++) begin
-        draw_check(s.randomize() with {
-          msg_type == kind;
-          src_port == port;
-        }, "PTP frame");
+        draw_check(
+        s.randomize() with {
+        msg_type == kind;
+        src_port == port;
+        },
+        "PTP frame");
         if (!seq_redraw(s.seq)) break;
       end
       take_seq(s);
@@ -263,10 +267,10 @@ package gq_frame_tests;
       gq_frame_spec s = new();
       s.home_domain = DOMAIN;
       draw_check(s.randomize() with {
-        msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING, MSG_PDELAY_REQ, MSG_MANAGEMENT,
+                 msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING, MSG_PDELAY_REQ, MSG_MANAGEMENT,
                          MSG_PDELAY_RESP, MSG_PDELAY_RESP_FUP};
-        src_port == port;
-      }, "other PTP frame");
+                 src_port == port;
+                 }, "other PTP frame");
       stats.note(s);
       return s;
     endfunction
@@ -1133,15 +1137,32 @@ package gq_frame_tests;
       };
       if (role != ROLE_MASTER)
       kind dist {
-        XCH_SLAVE := 45, XCH_TX_OTHER := 15, XCH_RX_OTHER := 15, XCH_TX_PTP := 13, XCH_RX_PTP := 12
+        XCH_SLAVE := 45,
+        XCH_TX_OTHER := 15,
+        XCH_RX_OTHER := 15,
+        XCH_TX_PTP := 13,
+        XCH_RX_PTP := 12
       };
     }
 
     constraint c_flags {
-      tx_dreq dist {1'b1 := 2, 1'b0 := 3};
-      ts_req dist {1'b1 := 1, 1'b0 := 9};
-      err dist {1'b1 := 1, 1'b0 := 24};
-      idle dist {0 := 2, [1 : 10] :/ 4, [11 : 30] :/ 4};
+      tx_dreq dist {
+        1'b1 := 2,
+        1'b0 := 3
+      };
+      ts_req dist {
+        1'b1 := 1,
+        1'b0 := 9
+      };
+      err dist {
+        1'b1 := 1,
+        1'b0 := 24
+      };
+      idle dist {
+        0 := 2,
+        [1 : 10] :/ 4,
+        [11 : 30] :/ 4
+      };
     }
 
     function new(gq_role_e role);
@@ -1297,10 +1318,19 @@ package gq_frame_tests;
       foreach (ready_kinds[k]) line = {line, $sformatf(" %s %0d", k.name(), ready_kinds[k])};
       gq_report::info($sformatf(
                       "random:%s; rx_out stalled %0d cycles, tx_out %0d; %0d early templates, %0d one-step Syncs",
-                      line, rx_ready.stall_cycles, tx_ready.stall_cycles, early, one_step));
+                      line,
+                      rx_ready.stall_cycles,
+                      tx_ready.stall_cycles,
+                      early,
+                      one_step
+                      ));
       gq_report::info($sformatf(
                       "random: %0d sequenceId draws, %0d within 2 of the wrap, %0d drawn again and %0d moved because still in use",
-                      q.seq_draws, q.seq_wrap_draws, q.seq_redraws, q.seq_forced));
+                      q.seq_draws,
+                      q.seq_wrap_draws,
+                      q.seq_redraws,
+                      q.seq_forced
+                      ));
     end
     q.env.finish(1);
   endtask

@@ -516,9 +516,19 @@ package gq_lock_tests;
     real idle_ns;
 
     constraint c_burst {
-      length dist {[16 : 64] :/ 1, [65 : 256] :/ 3};
-      filler_percent dist {0 := 1, [1 : 40] :/ 3};
-      idle_tenths dist {0 := 1, [1 : 30] :/ 3, [31 : 100] :/ 1};
+      length dist {
+        [16 :  64] :/ 1,
+        [65 : 256] :/ 3
+      };
+      filler_percent dist {
+        0 := 1,
+        [1 : 40] :/ 3
+      };
+      idle_tenths dist {
+        0 := 1,
+        [1 : 30] :/ 3,
+        [31 : 100] :/ 1
+      };
     }
 
     function void post_randomize();
@@ -691,10 +701,12 @@ package gq_lock_tests;
       rx_sink = new();
       while (sent < frames) begin
         draw_check(burst.randomize(), "ingress burst");
-        draw_check(s.randomize() with {
-          src_port == GM_PORT;
-          payload_extra <= 32;
-        }, "ingress burst stack");
+        draw_check(
+        s.randomize() with {
+        src_port == GM_PORT;
+        payload_extra <= 32;
+        },
+                   "ingress burst stack");
         draw_check(rx_sink.randomize() with {stall_max <= 24;}, "rx_out ready pattern");
         rx_stats.note(s);
         bursts++;
@@ -731,11 +743,11 @@ package gq_lock_tests;
       while (i < frames) begin
         draw_check(burst.randomize(), "egress burst");
         draw_check(s.randomize() with {
-          msg_type == MSG_SYNC;
-          src_port == OWN_PORT;
-          flags[FLAG_TWO_STEP] == 1'b1;
-          payload_extra <= 32;
-        }, "egress burst Sync");
+                   msg_type == MSG_SYNC;
+                   src_port == OWN_PORT;
+                   flags[FLAG_TWO_STEP] == 1'b1;
+                   payload_extra <= 32;
+                   }, "egress burst Sync");
         // The template base stays zero, so the Follow_Up carries t1 alone
         draw_check(t.randomize() with {corr == 64'd0;}, "egress burst template");
         draw_check(tx_sink.randomize(), "tx_out ready pattern");
@@ -755,8 +767,11 @@ package gq_lock_tests;
           i++;
           if (i % 20000 == 0)
             gq_report::info($sformatf(
-                            "acc: %0d Syncs sent in %0d bursts, ingress %0d frames checked", i,
-                            tx_stats.frames, rx_frames));
+                            "acc: %0d Syncs sent in %0d bursts, ingress %0d frames checked",
+                            i,
+                            tx_stats.frames,
+                            rx_frames
+                            ));
         end
       end
     endtask
@@ -832,7 +847,11 @@ package gq_lock_tests;
       gq_report::check(tx_stats.frames > 0, "egress bursts drawn");
       gq_report::info($sformatf(
                       "acc: %0d ingress and %0d egress bursts, rx_out stalled by the drawn pattern %0d cycles, tx_out %0d",
-                      bursts, tx_stats.frames, rx_sink.stall_cycles, tx_sink.stall_cycles));
+                      bursts,
+                      tx_stats.frames,
+                      rx_sink.stall_cycles,
+                      tx_sink.stall_cycles
+                      ));
       check_phases("ingress", rx_lanes, rx_bins, incr_ns(incr) * UNITS_PER_NS);
       check_phases("egress", tx_lanes, tx_bins, incr_ns(incr) * UNITS_PER_NS);
       gq_report::info($sformatf(
