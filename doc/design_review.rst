@@ -6,7 +6,9 @@ the requirements and the plan. They worked concrete cases through the plan
 and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
-cover it. Every test named here runs in ``make test``, and the synthesis run
+cover it. R3-1 was found in simulation after the servo RTL was written, and
+the specification, the reference model and the RTL were changed together.
+Every test named here runs in ``make test``, and the synthesis run
 is ``make synth``.
 
 .. list-table::
@@ -138,3 +140,15 @@ is ``make synth``.
        last beat without the error flag. An aborted template frees its slot
        with a template-drop event.
      - ``frm_errors``, ``frm_tmpl_drop``
+   * - R3-1
+     - The servo starts 100 ppm off with 1 s Syncs and a Delay exchange half
+       an interval before each Sync. The first path-delay sample carries
+       25 us of drift, the servo steps on it, and the path-delay average then
+       moves the offset by up to 1.5 us a Sync. The servo steps again and
+       rejects samples for about 150 Syncs.
+     - medium
+     - The phase is held and the path delay kept until the first frequency
+       estimate. The filter then restarts, and its new anchor, with a path
+       delay measured at the corrected frequency, makes the one step.
+     - ``servo_acquire_62ms_pos``, ``servo_acquire_62ms_neg``,
+       ``servo_acquire_1s_pos``, ``servo_acquire_1s_neg``

@@ -1186,6 +1186,8 @@ Servo state
      - previous t1 (seconds, nanoseconds)
    * - INIT
      - the filter has been anchored since the last restart
+   * - Yvalid
+     - the frequency has been estimated since the servo became active
    * - REJ
      - consecutive rejected samples, 8 bits, saturating
    * - Elast, EXPECT
@@ -1274,9 +1276,11 @@ this order:
      Dn = h                                           otherwise
 
    When DSMvalid is clear and Dvalid is set, Dn = D. When both are clear,
-   the measurement is discarded and nothing changes. Note that every Sync
-   with a valid stored difference forms a path-delay sample, so one Delay
-   exchange can serve several Syncs.
+   the measurement is discarded and nothing changes. While Yvalid is clear
+   and Dvalid is set, Dn = D as well, so the path delay keeps its first
+   value until the frequency is known. Note that every Sync with a valid
+   stored difference forms a path-delay sample, so one Delay exchange can
+   serve several Syncs.
 
 4. Offset. ``z = sat_64(d_ms - Dn)`` and ``Z = sat_63(z x 2^16)``.
 
@@ -1352,6 +1356,10 @@ this order:
     ``incr = NOMINAL_INCR - rnd(NOMINAL_INCR x u, 64)``. In the same cycle
     it issues one of these:
 
+    * Hold, when Yvalid is clear. The slew is issued with c = 0, so theta =
+      theta+ and Sigma does not change. When the sample did not anchor the
+      filter, it gave the first frequency estimate. Yvalid is then set and
+      INIT, Dvalid and DSMvalid are cleared (see `Acquisition`_).
     * Step, when ``|theta+| > STEP_THRESHOLD x 2^32``. With v = -theta+, n =
       floor(v / 2^32), sec = floor(n / 10^9), the offset is {sec modulo
       2^48, n - sec x 10^9, v - n x 2^32}. theta = 0, DSMvalid and T2valid
@@ -1363,6 +1371,43 @@ this order:
 
 The slew limit keeps the slew step below half the frequency word. A step
 changes Sigma in no way, because it invalidates the stored difference.
+
+Acquisition
+~~~~~~~~~~~
+
+A path-delay sample pairs a Sync with a stored difference taken earlier, so
+it carries half the drift of local time between t3 and t2. Before the
+frequency is known this is large, for example 25 us at 100 ppm with a Delay
+exchange half of a 1 s interval before the Sync. The servo therefore
+corrects the phase only after it has measured the path delay at the
+corrected frequency. From reset, with a Delay exchange between every two
+Syncs, acquisition runs as follows:
+
+1. The first Sync with a stored difference anchors the filter and seeds D.
+   The phase is held.
+2. The next Sync gives the first frequency estimate, with the same D, and
+   the increment command applies it. The phase is held, and the filter is
+   restarted without its path delay.
+3. The next Sync with a stored difference taken after that increment
+   anchors the filter again with a new D, and steps or slews by the whole
+   phase.
+4. Every later Sync is tracked in the ordinary way.
+
+A later restart of the filter (a set-time, a step timeout or
+``REJECT_LIMIT``) leaves Yvalid set, so the anchor of that restart corrects
+the phase at once.
+
+With the reset parameters, an oscillator within +-100 ppm, a start offset
+within the phase range (about +-1.07 s), a Sync interval from 20 us to 1 s, a Delay exchange between
+every two Syncs and at most 0.1 ns rms of packet delay variation, the servo
+must meet these limits. Syncs are counted from the first one after the
+servo becomes active.
+
+* It issues at most one step. A start offset of about 1 s or more can add a
+  forced step when the seconds fields of a Sync are two apart.
+* It rejects no sample.
+* From the fifth Sync on, every Sync is accepted without a step, and the
+  time error at its t2, before the Sync's own correction, is below 10 ns.
 
 Servo commands and records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1409,8 +1454,8 @@ measurement has been processed. 64-bit values are split into a low register
    * - 12, 13
      - P22, 2^-88
    * - 14
-     - [0] INIT, [1] Dvalid, [2] DSMvalid, [3] T2valid, [4] EXPECT, [11:8]
-       Elast, [23:16] REJ
+     - [0] INIT, [1] Dvalid, [2] DSMvalid, [3] T2valid, [4] EXPECT, [5]
+       Yvalid, [11:8] Elast, [23:16] REJ
    * - 15
      - count of accepted and anchoring samples, 32-bit, wrapping
 

@@ -195,10 +195,12 @@ package gq_servo_model_pkg;
     bit                step;
     gq_offset_t        step_offset;
     longint            slew;
+    bit                hold;
     logic [47:0]       incr;
     real               theta_plus;
     real               nu;
     longint            z;
+    longint            d_ms;
     bit                lockout;
   } gq_servo_result_t;
 
@@ -209,10 +211,12 @@ package gq_servo_model_pkg;
     r.step = 0;
     r.step_offset = '0;
     r.slew = 0;
+    r.hold = 0;
     r.incr = '0;
     r.theta_plus = 0.0;
     r.nu = 0.0;
     r.z = 0;
+    r.d_ms = 0;
     r.lockout = 0;
     return r;
   endfunction
@@ -234,6 +238,7 @@ package gq_servo_model_pkg;
     logic [47:0] t1_sec;
     logic [31:0] t1_ns;
     bit init;
+    bit y_valid;
     int rej;
     logic [EPOCH_W-1:0] elast;
     bit expect_step;
@@ -244,8 +249,8 @@ package gq_servo_model_pkg;
     // Prediction and gate; returns 1 when the sample is rejected
     pure virtual function bit filter_gate(wide_t zz, wide_t tau_q, ref gq_servo_result_t res);
     pure virtual function void filter_update(ref gq_servo_result_t res);
-    // Control step; returns the slew issued
-    pure virtual function void filter_control(ref gq_servo_result_t res);
+    // Control step, a zero slew when hold is set
+    pure virtual function void filter_control(bit hold, ref gq_servo_result_t res);
 
     // First active cycle
     function void reset(logic [EPOCH_W-1:0] epoch);
@@ -262,6 +267,7 @@ package gq_servo_model_pkg;
       t1_sec = '0;
       t1_ns = '0;
       init = 0;
+      y_valid = 0;
       rej = 0;
       elast = epoch;
       expect_step = 0;
@@ -283,6 +289,7 @@ package gq_servo_model_pkg;
       f[2] = dsm_valid;
       f[3] = t2_valid;
       f[4] = expect_step;
+      f[5] = y_valid;
       f[11:8] = elast;
       f[23:16] = 8'(rej);
       return f;
@@ -367,9 +374,12 @@ package gq_servo_model_pkg;
       x = (ds * NS_PER_S + wide_t'(m.local_ts.ns) - wide_t'(m.remote_ts.ns)) * 65536 +
           wide_t'(m.local_ts.frac[31:16]);
       d_ms = sat_s(sat_s(x - wide_t'($signed(m.corr)), 64) - wide_t'(prm.delay_asym), 64);
+      res.d_ms = longint'(d_ms);
 
-      // Path delay
-      if (dsm_valid) begin
+      // Path delay, kept at its first value until the frequency is known
+      if (d_valid && !y_valid) begin
+        dn = wide_t'(d);
+      end else if (dsm_valid) begin
         dc = sat_s(wide_t'(dsm) - wide_t'(longint'(sigma - sigma3)), 64);
         h  = (d_ms + dc) >>> 1;
         if (d_valid) dn = sat_s(wide_t'(d) + sat_s((h - wide_t'(d)) >>> prm.delay_shift, 64), 64);
@@ -452,9 +462,16 @@ package gq_servo_model_pkg;
       t1_ns = m.remote_ts.ns;
       count++;
 
-      // Control
+      // Control, holding the phase until the path delay is measured at a known frequency
       res.outcome = RES_ACCEPT;
-      filter_control(res);
+      res.hold = !y_valid;
+      filter_control(res.hold, res);
+      if (res.hold && !res.anchored) begin
+        y_valid = 1;
+        init = 0;
+        d_valid = 0;
+        dsm_valid = 0;
+      end
       if (res.step) begin
         dsm_valid = 0;
         t2_valid = 0;
@@ -561,12 +578,15 @@ package gq_servo_model_pkg;
       p22 = satu_r(p22m - sat_r(k2 * p12m, 64, 88), 88);
     endfunction
 
-    virtual function void filter_control(ref gq_servo_result_t res);
+    virtual function void filter_control(bit hold, ref gq_servo_result_t res);
       rb_theta_plus = theta_plus;
       res.theta_plus = theta_plus;
       u = sat_r(y, 54, 64);
       res.incr = 48'(wide_t'(NOMINAL_INCR) - wide_t'(longint'($floor(NOMINAL_REAL * u + 0.5))));
-      if (abs_r(theta_plus) > real'(prm.step_threshold)) begin
+      if (hold) begin
+        res.slew = 0;
+        theta = theta_plus;
+      end else if (abs_r(theta_plus) > real'(prm.step_threshold)) begin
         res.step = 1;
         res.step_offset = step_of(wide_t'(longint'($floor(-theta_plus * TWO_32 + 0.5))));
         theta = 0.0;
@@ -676,14 +696,17 @@ package gq_servo_model_pkg;
       p22 = sat_u(p22m - sat_s(rnd(k2 * p12m, e + j - 8), 64));
     endfunction
 
-    virtual function void filter_control(ref gq_servo_result_t res);
+    virtual function void filter_control(bit hold, ref gq_servo_result_t res);
       wide_t thr;
       rb_theta_plus = theta_plus;
       res.theta_plus = real'(longint'(theta_plus)) / TWO_32;
       u = sat_s(y, 54);
       res.incr = incr_of(longint'(y));
       thr = wide_t'(prm.step_threshold) <<< 32;
-      if (theta_plus > thr || theta_plus < -thr) begin
+      if (hold) begin
+        res.slew = 0;
+        theta = theta_plus;
+      end else if (theta_plus > thr || theta_plus < -thr) begin
         res.step = 1;
         res.step_offset = step_of(-theta_plus);
         theta = 0;

@@ -49,6 +49,10 @@ package gq_servo_unit_pkg;
   localparam longint Q16_PER_US = 1000 * Q16_PER_NS;
   localparam longint Q16_PER_MS = 1000 * Q16_PER_US;
 
+  // Acquisition limits of the specification: locked from this Sync on, within this error
+  localparam int unsigned ACQUIRE_SYNCS = 5;
+  localparam real ACQUIRED_NS = 10.0;
+
   // Output logs, stamped with the cycle of the outputs
   typedef struct {
     longint      cyc;
@@ -228,6 +232,8 @@ package gq_servo_unit_pkg;
     int unsigned truth_n;
     real last_true_phase;
     real last_true_y;
+    real last_sync_phase;
+    int unsigned n_step_cmds;
 
     // Start the comparison against the plant from Sync n
     function void truth_restart(int unsigned n);
@@ -451,7 +457,7 @@ package gq_servo_unit_pkg;
     endfunction
 
     // Commands against the control formulas applied to the readback
-    function void check_control(cmd_entry_t e, rb_t rb, string where);
+    function void check_control(cmd_entry_t e, rb_t rb, bit hold, string where);
       wide_t thr;
       longint c;
       gq_offset_t o;
@@ -460,7 +466,14 @@ package gq_servo_unit_pkg;
           e.cmd.incr_value == incr_of(rb.y), $sformatf(
           "%s: increment 0x%012h, from readback y 0x%012h", where, e.cmd.incr_value, incr_of(rb.y)
           ));
-      if (e.cmd.step) begin
+      if (hold) begin
+        gq_report::check(e.cmd.slew && !e.cmd.step && e.cmd.slew_offset == '0, $sformatf(
+                         "%s: step %0b slew %0d while the frequency is unknown, want a zero slew",
+                         where,
+                         e.cmd.step,
+                         longint'(e.cmd.slew_offset)
+                         ));
+      end else if (e.cmd.step) begin
         gq_report::check(wide_t'(rb.theta_plus) > thr || wide_t'(rb.theta_plus) < -thr, $sformatf(
                          "%s: step with phase %.6f ns at threshold %0d ns",
                          where,
@@ -502,6 +515,7 @@ package gq_servo_unit_pkg;
         dut_sigma = dut_sigma + longint'(e.cmd.slew_offset);
         if (tod_drives) plant.apply_slew(t_at, longint'(e.cmd.slew_offset));
       end
+      if (e.cmd.step) n_step_cmds++;
       if (e.cmd.step && tod_drives) plant.apply_step(t_at, e.cmd.step_offset);
     endtask
 
@@ -629,7 +643,7 @@ package gq_servo_unit_pkg;
                            "%s: readback changed before the third cycle after the commands", where
                            ));
           compare_rb(rb3, where, r.outcome == RES_ACCEPT);
-          if (r.outcome == RES_ACCEPT) check_control(e, rb3, where);
+          if (r.outcome == RES_ACCEPT) check_control(e, rb3, rx.hold, where);
           apply_cmd(e, apply_time(t_deliver, a, e.cyc));
           if (r.outcome == RES_ACCEPT)
             xmodel.follow(rb3.theta_plus, rb3.y, rb3.d, rb3.p11, rb3.p12, rb3.p22, e.cmd.step,
@@ -735,8 +749,9 @@ package gq_servo_unit_pkg;
                          "testbench: plant epoch %0d, bus epoch %0d", plant.epoch, sched_epoch));
       build_sync(outlier, m, t_arr);
       if (outlier) n_outlier_injected++;
-      phase  = plant.phase_ns(t_arr);
+      phase = plant.phase_ns(t_arr);
       y_true = plant.y_at(t_arr);
+      last_sync_phase = phase;
       sync_exchange(m, t_arr + fup_q, r);
       if (outlier && outliers_gated)
         gq_report::check(r.outcome == RES_REJECT || r.outcome == RES_DISCARD, $sformatf(
@@ -814,6 +829,7 @@ package gq_servo_unit_pkg;
       n_forced = 0;
       n_discard = 0;
       n_outlier_injected = 0;
+      n_step_cmds = 0;
       worst_phase = 0.0;
       worst_freq = 0.0;
       worst_nu = 0.0;
@@ -1100,9 +1116,9 @@ package gq_servo_unit_pkg;
       set_interval(Q16_PER_MS);
       resid_max_ns = 10.0;
 
-      // Start 10 us off: the first anchor steps
+      // Start 10 us off: the anchor after the first frequency estimate steps
       bring_up(4'($urandom), 10_000.0, 5.0e-6, 0.0);
-      run_periods(3);
+      run_periods(4);
       gq_report::check(n_step == 1, $sformatf("%0d steps from 10 us off, want 1", n_step));
       gq_report::check(abs_r(plant.phase_ns(t_sync)) < 2.0, $sformatf(
                        "phase %.3f ns after the step from 10 us", plant.phase_ns(t_sync)));
@@ -1488,7 +1504,7 @@ package gq_servo_unit_pkg;
                        "phase %.4f ns after the restart", truth_phase_worst));
     endtask
 
-    // One Delay exchange, then many Syncs while the servo slews 400 ns away
+    // Delay exchanges only for acquisition, then many Syncs while the servo slews 400 ns away
     task test_many_syncs();
       gq_servo_result_t r;
       gq_meas_t m;
@@ -1509,6 +1525,14 @@ package gq_servo_unit_pkg;
       truth_from = 16;
       for (int k = 0; k < 1024; k++) begin
         period(0, 0, r);
+
+        // Follow the first frequency estimate with the one Delay exchange that the restart needs
+        if (r.hold && !r.anchored) begin
+          build_delay(m);
+          delay_exchange(m);
+          t_sync += interval_q;
+          tick(64);
+        end
         if (r.outcome == RES_ACCEPT) begin
           rb = rb_now();
           if (abs_r(real'(rb.d) / TWO_16 - 100.0) > d_worst)
@@ -1686,6 +1710,178 @@ package gq_servo_unit_pkg;
       gq_report::check(n_compared > 2048, $sformatf("only %0d Syncs compared", n_compared));
     endtask
 
+    // Acquisition from reset: one step at most, then every Sync locked
+    task test_acquire(longint interval, real y0, real phase0, int n);
+      gq_servo_result_t r;
+      int unsigned unlocked_last;
+      int unsigned rejects_after;
+      default_scenario();
+      set_interval(interval);
+      noise_ns = 0.1;
+      resid_max_ns = 40.0;
+      asym_q = q16(-20.0 + 40.0 * urand());
+      vif.cfg.delay_asym = 64'(asym_q);
+      bring_up(4'($urandom), phase0, y0, 0.0);
+      gq_report::info($sformatf(
+                      "%s: start %.1f ns off at %.1f ppm, Sync interval %.3f ms, a Delay exchange every Sync",
+                      test_name,
+                      phase0,
+                      y0 * 1.0e6,
+                      real'(interval) / TWO_16 / 1.0e6
+                      ));
+
+      // Note the last Sync that was not accepted within the bound
+      unlocked_last = 0;
+      truth_from = ACQUIRE_SYNCS;
+      for (int k = 0; k < n; k++) begin
+        period(0, 1, r);
+        if (r.outcome != RES_ACCEPT || r.step || abs_r(last_sync_phase) >= ACQUIRED_NS)
+          unlocked_last = n_syncs;
+        if (verbose || n_syncs <= 8)
+          gq_report::info($sformatf(
+                          "Sync %0d: %s%s%s, time error %.3f ns before its correction, y %.4f ppm",
+                          n_syncs,
+                          r.outcome.name(),
+                          r.anchored ? " anchored" : "",
+                          r.step ? " step" : (r.hold ? " hold" : ""),
+                          last_sync_phase,
+                          model.y * 1.0e6
+                          ));
+      end
+      rejects_after = n_reject;
+
+      // Targets from the specification, measured on the plant
+      gq_report::info($sformatf(
+                      "%s: locked from Sync %0d, %0d steps, %0d rejected, time error after lock %.4f ns peak",
+                      test_name,
+                      unlocked_last + 1,
+                      n_step_cmds,
+                      n_reject,
+                      truth_phase_worst
+                      ));
+      gq_report::check(
+          unlocked_last + 1 <= ACQUIRE_SYNCS, $sformatf(
+          "acquisition took until Sync %0d, limit %0d", unlocked_last + 1, ACQUIRE_SYNCS));
+      gq_report::check(n_step_cmds == 1 && n_step + n_forced == 1, $sformatf(
+                       "%0d step commands (model %0d) from %.0f ns off, want exactly one",
+                       n_step_cmds,
+                       n_step + n_forced,
+                       phase0
+                       ));
+      gq_report::check(n_reject == 0, $sformatf("%0d samples rejected", n_reject));
+      gq_report::check(truth_n > 0 && truth_phase_worst < ACQUIRED_NS, $sformatf(
+                       "time error %.4f ns after acquisition", truth_phase_worst));
+    endtask
+
+    // Corrupt corrections drive the differences to both 64-bit clamps
+    task test_saturation();
+      gq_servo_result_t r;
+      gq_meas_t m;
+      longint t_arr;
+      rb_t rb;
+      longint want;
+      real step_want;
+      int unsigned outliers;
+      default_scenario();
+      set_interval(Q16_PER_MS);
+      resid_max_ns = 10.0;
+      noise_ns = 0.1;
+      bring_up(4'($urandom), 400.0, 50.0e-6, 0.0);
+      run_periods(64);
+      gq_report::check(abs_r(last_true_phase) < RECOVERED_NS,
+                       "not locked before the corrupt samples");
+
+      for (int side = 0; side < 2; side++) begin
+        // Sync while locked: the gate rejects it, with the innovation on the side of the clamp
+        outliers = n_reject;
+        build_sync(0, m, t_arr);
+        if (side == 0) begin
+          m.remote_ts.sec = m.remote_ts.sec + 48'd1;
+          m.corr = 64'h7FFF_FFFF_FFFF_FFFF;
+          want = 64'h8000_0000_0000_0000;
+        end else begin
+          m.corr = 64'h8000_0000_0000_0000;
+          want   = 64'h7FFF_FFFF_FFFF_FFFF;
+        end
+        sync_exchange(m, t_arr + fup_q, r);
+        t_sync += interval_q;
+        gq_report::check(r.d_ms == want, $sformatf(
+                         "clamp %0d: master-to-slave difference %0h, want %0h", side, r.d_ms, want
+                         ));
+        gq_report::check(r.outcome == RES_REJECT && n_reject == outliers + 1, $sformatf(
+                         "clamp %0d: locked Sync %s, want rejected", side, r.outcome.name()));
+        settle_and_compare($sformatf("after the corrupt Sync at clamp %0d", side));
+        rb = rb_now();
+        gq_report::check(
+            side == 0 ? rb.nu < -(longint'(1) <<< 61) : rb.nu > (longint'(1) <<< 61), $sformatf(
+            "clamp %0d: innovation %.3f ns, wrapped or clipped", side, real'(rb.nu) / TWO_32));
+        gq_report::info($sformatf(
+                        "clamp %0d: Sync with correction %0h rejected, innovation %.3f ns",
+                        side,
+                        m.corr,
+                        real'(rb.nu) / TWO_32
+                        ));
+        run_periods(16);
+
+        // Delay with a corrupt correction: the next Sync is rejected on the other side
+        build_delay(m);
+        if (side == 0) begin
+          m.remote_ts.sec = m.remote_ts.sec - 48'd1;
+          m.corr = 64'h7FFF_FFFF_FFFF_FFFF;
+        end else begin
+          m.corr = 64'h8000_0000_0000_0000;
+        end
+        delay_exchange(m);
+        tick(STRICT_GAP);
+        outliers = n_reject;
+        period(0, 1, r);
+        gq_report::check(
+            r.outcome == RES_REJECT && n_reject == outliers + 1, $sformatf(
+            "clamp %0d: Sync after a corrupt Delay %s, want rejected", side, r.outcome.name()));
+        settle_and_compare($sformatf("after the corrupt Delay at clamp %0d", side));
+        rb = rb_now();
+        gq_report::check(
+            side == 0 ? rb.nu > (longint'(1) <<< 61) : rb.nu < -(longint'(1) <<< 61), $sformatf(
+            "clamp %0d: innovation %.3f ns after the corrupt Delay", side, real'(rb.nu) / TWO_32));
+        run_periods(16);
+
+        // Sync that anchors after a set-time: a step of the whole phase range the other way
+        soft_set_time(plant.phase_ns(t_sync));
+        build_sync(0, m, t_arr);
+        if (side == 0) begin
+          m.remote_ts.sec = m.remote_ts.sec + 48'd1;
+          m.corr = 64'h7FFF_FFFF_FFFF_FFFF;
+        end else begin
+          m.corr = 64'h8000_0000_0000_0000;
+        end
+        sync_exchange(m, t_arr + fup_q, r);
+        t_sync += interval_q;
+        step_want = (side == 0 ? 1.0 : -1.0) * real'(longint'(1) <<< 30);
+        gq_report::check(r.anchored && r.step && abs_r(offset_ns(r.step_offset) - step_want
+                         ) < 1.0e-6, $sformatf(
+                         "clamp %0d: anchoring Sync %s step %0b of %.3f ns, want %s2^30 ns",
+                         side,
+                         r.outcome.name(),
+                         r.step,
+                         offset_ns(
+                             r.step_offset
+                         ),
+                         side == 0 ? "+" : "-"
+                         ));
+        settle_and_compare($sformatf("after the anchoring corrupt Sync at clamp %0d", side));
+        run_periods(1);
+        soft_set_time(0.0);
+        run_periods(32);
+      end
+
+      // Closed loop after all of it
+      truth_restart(n_syncs + 1);
+      run_periods(32);
+      gq_report::check(
+          truth_n > 0 && truth_phase_worst < RECOVERED_NS, $sformatf(
+          "phase against the plant %.4f ns after the corrupt samples", truth_phase_worst));
+    endtask
+
     task run(string name);
       test_name = name;
       vif.meas_valid = 1'b0;
@@ -1715,6 +1911,12 @@ package gq_servo_unit_pkg;
         test_frequency(10.0e-6, 0.0, 1000 * Q16_PER_MS, 0.0, 0.05, 0.01e-9, 1024);
         "servo_inactive": test_inactive();
         "servo_random": test_random();
+        "servo_saturation": test_saturation();
+        "servo_acquire_20us_pos": test_acquire(20 * Q16_PER_US, 100.0e-6, 1.0e9 + 300.0, 256);
+        "servo_acquire_62ms_pos": test_acquire(62_500 * Q16_PER_US, 100.0e-6, 1.0e9 + 300.0, 128);
+        "servo_acquire_62ms_neg": test_acquire(62_500 * Q16_PER_US, -100.0e-6, -1.0e9 - 300.0, 128);
+        "servo_acquire_1s_pos": test_acquire(1000 * Q16_PER_MS, 100.0e-6, 1.0e9 + 300.0, 128);
+        "servo_acquire_1s_neg": test_acquire(1000 * Q16_PER_MS, -100.0e-6, -1.0e9 - 300.0, 128);
         default: gq_report::error($sformatf("unknown test '%s'", test_name));
       endcase
       tick(SERVO_UPDATE_MAX + 16);

@@ -53,13 +53,14 @@ package gq_servo_pkg;
   } cond_e;
 
   // Sequencer flags
-  localparam int unsigned FLAGS = 6;
+  localparam int unsigned FLAGS = 7;
   localparam int unsigned F_INIT = 0;
   localparam int unsigned F_DVALID = 1;
   localparam int unsigned F_DSMVALID = 2;
   localparam int unsigned F_T2VALID = 3;
   localparam int unsigned F_EXPECT = 4;
   localparam int unsigned F_DELAY = 5;
+  localparam int unsigned F_YVALID = 6;
 
   // Load sources
   localparam logic [7:0] SRC_L_SEC16 = 8'd0;

@@ -22,7 +22,8 @@ OPS = {"end": 0, "add": 1, "sub": 2, "mul": 3, "div": 4, "msb": 5, "pow2": 6,
        "ld": 7, "br": 8, "setsh": 9, "out": 10, "flag": 11, "cmd": 12}
 OP_NAMES = {v: k for k, v in OPS.items()}
 COND = {"always": 0, "n": 1, "nn": 2, "z": 3, "nz": 4, "gt": 5, "le": 6, "rejlim": 7}
-FLAG = {"init": 0, "dvalid": 1, "dsmvalid": 2, "t2valid": 3, "expect": 4, "delay": 5}
+FLAG = {"init": 0, "dvalid": 1, "dsmvalid": 2, "t2valid": 3, "expect": 4, "delay": 5,
+        "yvalid": 6}
 SRC = {"l_sec16": 0, "l_ns": 1, "l_f16": 2, "r_sec16": 3, "r_ns": 4, "corr": 5,
        "one": 8, "two": 9, "m1": 10, "m2": 11, "c64": 12, "c1e9": 13, "c2p16": 14,
        "c2p32": 15, "c2p52": 16, "nominal": 17, "c99": 18, "r": 24, "qp": 25, "qf": 26, "gate": 27,
@@ -150,6 +151,8 @@ def program():
     a.sub(T0, DSM, T0)
     a.add(T0, DMS, T0, sh=1)
     a.br("nf_dvalid", "delay_first")
+    # Keep the first path delay until the frequency is known
+    a.br("nf_yvalid", "no_dsm")
     a.ld(T1, "dshift")
     a.setsh(T1, 0)
     a.sub(T1, T0, D, var=1)
@@ -175,7 +178,6 @@ def program():
     a.ld(P11, "p0p")
     a.mov(P12, ZERO)
     a.ld(P22, "p0f")
-    a.cmd("rej_clr")
     a.setf("init")
     a.br("always", "commit")
 
@@ -198,13 +200,12 @@ def program():
     a.label("tau_difference")
     time_difference(a, TAU, T2, T3, K1, S)
     a.add(TAU, TAU, K2)
+    a.br("n", "tau_zero")
     a.mov(T0, DS)
     a.br("n", "tau_zero")
     a.ld(C, "c64")
     a.sub(T0, DS, C)
     a.br("gt", "tau_max")
-    a.mov(T0, TAU)
-    a.br("n", "tau_zero")
     a.ld(C, "c2p52")
     a.sub(T0, TAU, C)
     a.br("gt", "tau_max")
@@ -290,7 +291,11 @@ def program():
     a.sub(X0, ZERO, J)
     a.pow2(X0, X0, 0)
     a.mul(P11, P11, X0, rnd=0, sat="u")
-    a.cmd("rej_clr")
+
+    # Restart the filter after its first frequency estimate
+    a.br("f_yvalid", "commit")
+    a.setf("yvalid")
+    a.clrf("init", "dsmvalid")
 
     # Commit the delay and the interval marks
     a.label("commit")
@@ -309,6 +314,10 @@ def program():
     a.sub(T0, C, T0)
     a.out("incr", T0)
 
+    # Hold the phase until the path delay is measured at a known frequency
+    a.br("nf_yvalid", "hold")
+    a.br("nf_init", "hold_restart")
+
     # Step or slew
     a.ld(C, "thr")
     a.sub(T0, THETA_EST, C)
@@ -325,6 +334,10 @@ def program():
     a.br("nn", "slew_out")
     a.sub(T0, ZERO, C)
     a.br("always", "slew_out")
+    a.label("hold_restart")
+    a.clrf("dvalid")
+    a.label("hold")
+    a.mov(C, ZERO)
     a.label("slew_high")
     a.mov(T0, C)
     a.label("slew_out")
@@ -333,7 +346,7 @@ def program():
     a.add(THETA, THETA_EST, T1, sat="s63")
     a.add(SIGMA, SIGMA, T0, sat="wrap")
     a.out("slew", T0)
-    a.cmd("incr", "slew", "update")
+    a.cmd("incr", "slew", "rej_clr", "update")
     a.end()
 
     # Step by the phase estimate, normalized
@@ -371,7 +384,7 @@ def program():
     a.mov(THETA, ZERO)
     a.clrf("dsmvalid", "t2valid")
     a.setf("expect")
-    a.cmd("incr", "step", "ev_step", "update")
+    a.cmd("incr", "step", "ev_step", "rej_clr", "update")
     a.end()
 
     # Forced step by whole seconds, or a Delay measurement too far apart
