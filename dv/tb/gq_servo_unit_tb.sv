@@ -673,8 +673,10 @@ package gq_servo_unit_pkg;
           check_quiet($sformatf("%s after its outlier record", where));
         end
 
+        // Give a discarded measurement its update time, since nothing marks its end
         default: begin
           n_discard++;
+          tick(SERVO_UPDATE_MAX + 2);
         end
       endcase
     endtask
