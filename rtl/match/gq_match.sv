@@ -3,7 +3,10 @@
 module gq_match
   import gq_pkg::*;
   import gq_match_pkg::*;
-(
+#(
+    parameter  int unsigned ENTRIES = STORE_ENTRIES,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+) (
     input logic            clk,
     input logic            rst_n,
           gq_cfg_if.unit   cfg,
@@ -15,86 +18,105 @@ module gq_match
           gq_evt_if.src    evt
 );
 
-  gq_missue_t                     cmd_b;
-  gq_mcmd_t                       cmd_c;
-  gq_mcmd_t                       cmd_d;
-  gq_mpay_t                       pay_d;
-  gq_mpay_t                       pay_e;
+  if ((ENTRIES < 2) || (ENTRIES > STORE_ENTRIES)) begin : g_size_check
+    $error("ENTRIES must lie between 2 and STORE_ENTRIES");
+  end
+
+  // The package helpers take STORE_ENTRIES bits, so pad a smaller store with
+  // entries that are never free
+  function automatic logic [ENTRIES-1:0] first_entry(logic [ENTRIES-1:0] bits);
+    return ENTRIES'(first64(STORE_ENTRIES'(bits)));
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] lowest_entry(logic [ENTRIES-1:0] bits);
+    return INDEX_W'(lowest64(STORE_ENTRIES'(bits)));
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] encode_entry(logic [ENTRIES-1:0] onehot);
+    return INDEX_W'(encode64(STORE_ENTRIES'(onehot)));
+  endfunction
+
+  gq_missue_t                  cmd_b;
+  gq_mcmd_t                    cmd_c;
+  gq_mcmd_t                    cmd_d;
+  gq_mpay_t                    pay_d;
+  gq_mpay_t                    pay_e;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [   REQUESTERS-2:0] fifo_push;
-  logic       [   REQUESTERS-2:0] fifo_full;
-  logic       [              4:0] fifo_count      [ REQUESTERS-1];
-  gq_mreq_t                       fup_other;
+  logic       [REQUESTERS-2:0] fifo_push;
+  logic       [REQUESTERS-2:0] fifo_full;
+  logic       [           4:0] fifo_count      [REQUESTERS-1];
+  gq_mreq_t                    fup_other;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           age_pick_valid;
-  logic                           age_grant;
-  logic       [      ENTRY_W-1:0] age_pick_index;
-  logic       [        GEN_W-1:0] age_pick_gen;
-  logic       [        GEN_W-1:0] gen_q           [STORE_ENTRIES];
-  logic       [STORE_ENTRIES-1:0] aged_q;
-  gq_key_t                        key_q           [STORE_ENTRIES];
-  gq_mclass_e                     entry_class     [STORE_ENTRIES];
-  logic       [STORE_ENTRIES-1:0] hit_c;
-  logic       [              2:0] same_ahead_c;
-  logic       [STORE_ENTRIES-1:0] hit_pre_c;
-  logic       [STORE_ENTRIES-1:0] hit_pre_d;
-  logic                           any_hit_pre_d;
-  logic                           hit_tpl_pre_d;
-  logic       [      ENTRY_W-1:0] hit_index_pre_d;
-  logic                           same_ahead_d;
+  logic                        age_pick_valid;
+  logic                        age_grant;
+  logic       [   INDEX_W-1:0] age_pick_index;
+  logic       [     GEN_W-1:0] age_pick_gen;
+  logic       [     GEN_W-1:0] gen_q           [     ENTRIES];
+  logic       [   ENTRIES-1:0] aged_q;
+  gq_key_t                     key_q           [     ENTRIES];
+  gq_mclass_e                  entry_class     [     ENTRIES];
+  logic       [   ENTRIES-1:0] hit_c;
+  logic       [           2:0] same_ahead_c;
+  logic       [   ENTRIES-1:0] hit_pre_c;
+  logic       [   ENTRIES-1:0] hit_pre_d;
+  logic                        any_hit_pre_d;
+  logic                        hit_tpl_pre_d;
+  logic       [   INDEX_W-1:0] hit_index_pre_d;
+  logic                        same_ahead_d;
+  logic       [   INDEX_W-1:0] entry_d;
 
   // Entry state
-  logic       [STORE_ENTRIES-1:0] valid_q;
-  logic       [STORE_ENTRIES-1:0] tpl_q;
-  logic       [STORE_ENTRIES-1:0] alloc_e_q;
-  logic       [STORE_ENTRIES-1:0] alloc_f_q;
-  logic       [STORE_ENTRIES-1:0] write_e_q;
-  logic       [STORE_ENTRIES-1:0] write_f_q;
+  logic       [   ENTRIES-1:0] valid_q;
+  logic       [   ENTRIES-1:0] tpl_q;
+  logic       [   ENTRIES-1:0] alloc_e_q;
+  logic       [   ENTRIES-1:0] alloc_f_q;
+  logic       [   ENTRIES-1:0] write_e_q;
+  logic       [   ENTRIES-1:0] write_f_q;
 
   // Decision stage
-  logic       [STORE_ENTRIES-1:0] hit_vec;
-  logic                           any_hit;
-  logic       [      ENTRY_W-1:0] hit_index;
-  logic                           hit_tpl;
-  logic                           ahead_alloc;
-  logic                           ahead_free;
-  logic                           new_hit;
-  logic                           killed;
-  logic                           any_free;
-  logic       [STORE_ENTRIES-1:0] free_onehot;
-  logic       [STORE_ENTRIES-1:0] index_onehot;
-  logic                           same_owner;
-  logic                           flushable;
-  logic                           aged;
-  logic                           target_ok;
-  logic       [      ENTRY_W-1:0] target_index;
-  gq_mout_e                       outcome_d;
-  logic       [STORE_ENTRIES-1:0] alloc_now;
-  logic       [STORE_ENTRIES-1:0] free_now;
-  logic       [STORE_ENTRIES-1:0] write_now;
+  logic       [   ENTRIES-1:0] hit_vec;
+  logic                        any_hit;
+  logic       [   INDEX_W-1:0] hit_index;
+  logic                        hit_tpl;
+  logic                        ahead_alloc;
+  logic                        ahead_free;
+  logic                        new_hit;
+  logic                        killed;
+  logic                        any_free;
+  logic       [   ENTRIES-1:0] free_onehot;
+  logic       [   ENTRIES-1:0] index_onehot;
+  logic                        same_owner;
+  logic                        flushable;
+  logic                        aged;
+  logic                        target_ok;
+  logic       [   INDEX_W-1:0] target_index;
+  gq_mout_e                    outcome_d;
+  logic       [   ENTRIES-1:0] alloc_now;
+  logic       [   ENTRIES-1:0] free_now;
+  logic       [   ENTRIES-1:0] write_now;
 
   // Data RAM and forwarding
-  gq_mout_e                       outcome_e;
-  logic                           tpl_e;
-  logic       [      ENTRY_W-1:0] index_e;
-  gq_key_t                        key_e;
-  gq_key_t                        key_entry_d;
-  logic                           ram_wr_en;
-  gq_mdata_t                      ram_wr_word;
-  gq_mdata_t                      ram_rd_data;
-  logic                           forward_q;
-  gq_mdata_t                      forward_word_q;
-  gq_mdata_t                      stored_e;
+  gq_mout_e                    outcome_e;
+  logic                        tpl_e;
+  logic       [   INDEX_W-1:0] index_e;
+  gq_key_t                     key_e;
+  gq_key_t                     key_entry_d;
+  logic                        ram_wr_en;
+  gq_mdata_t                   ram_wr_word;
+  gq_mdata_t                   ram_rd_data;
+  logic                        forward_q;
+  gq_mdata_t                   forward_word_q;
+  gq_mdata_t                   stored_e;
 
   // Outputs
-  logic                           job_valid;
-  gq_job_t                        job_data;
-  logic                           meas_valid;
-  gq_meas_t                       meas_data;
-  logic                           evt_valid;
-  gq_event_t                      evt_rec;
-  logic       [        CNT_N-1:0] evt_count;
+  logic                        job_valid;
+  gq_job_t                     job_data;
+  logic                        meas_valid;
+  gq_meas_t                    meas_data;
+  logic                        evt_valid;
+  gq_event_t                   evt_rec;
+  logic       [     CNT_N-1:0] evt_count;
 
   // Source FIFOs and arbiter
   gq_match_arb u_arb (
@@ -108,7 +130,7 @@ module gq_match
       .fup_key   (fup_req.req.key),
       .fup_slot  (fup_req.req.slot),
       .age_valid (age_pick_valid),
-      .age_index (age_pick_index),
+      .age_index (ENTRY_W'(age_pick_index)),
       .age_gen   (age_pick_gen),
       .age_grant (age_grant),
       .cmd_b     (cmd_b),
@@ -122,16 +144,16 @@ module gq_match
 
   // Compare stages
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cmd_c.valid    <= 1'b0;
-      cmd_c.internal <= 1'b0;
-      cmd_d.valid    <= 1'b0;
-      cmd_d.internal <= 1'b0;
-    end else begin
+    if (rst_n) begin
       cmd_c.valid    <= cmd_b.valid;
       cmd_c.internal <= cmd_b.internal;
       cmd_d.valid    <= cmd_c.valid;
       cmd_d.internal <= cmd_c.internal;
+    end else begin
+      cmd_c.valid    <= 1'b0;
+      cmd_c.internal <= 1'b0;
+      cmd_d.valid    <= 1'b0;
+      cmd_d.internal <= 1'b0;
     end
   end
 
@@ -141,11 +163,13 @@ module gq_match
     cmd_c.req   <= unpack_link(cmd_b.word);
     cmd_d.index <= cmd_c.index;
     cmd_d.gen   <= cmd_c.gen;
-    key_entry_d <= key_q[cmd_c.index];
+    key_entry_d <= key_q[INDEX_W'(cmd_c.index)];
     cmd_d.req   <= cmd_c.req;
   end
 
-  gq_match_cam u_cam (
+  gq_match_cam #(
+      .ENTRIES(ENTRIES)
+  ) u_cam (
       .clk           (clk),
       .key_b         (cmd_b.word.key),
       .key_c         (cmd_c.req.key),
@@ -161,7 +185,9 @@ module gq_match
   // Age-out and role flush
 
 
-  gq_match_age u_age (
+  gq_match_age #(
+      .ENTRIES(ENTRIES)
+  ) u_age (
       .clk         (clk),
       .rst_n       (rst_n),
       .role        (cfg.cfg.role),
@@ -183,7 +209,7 @@ module gq_match
   // key is written one cycle after its allocation, so three commits are missed.
   // Fold the two older of them into the hit vector here.
   always_comb begin
-    for (int e = 0; e < STORE_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       if (alloc_e_q[e]) hit_pre_c[e] = valid_q[e] && same_ahead_c[1];
       else if (alloc_f_q[e]) hit_pre_c[e] = valid_q[e] && same_ahead_c[2];
       else hit_pre_c[e] = valid_q[e] && hit_c[e];
@@ -194,7 +220,7 @@ module gq_match
     hit_pre_d       <= hit_pre_c;
     any_hit_pre_d   <= |hit_pre_c;
     hit_tpl_pre_d   <= |(hit_pre_c & tpl_q);
-    hit_index_pre_d <= encode64(hit_pre_c);
+    hit_index_pre_d <= encode_entry(hit_pre_c);
     same_ahead_d    <= same_ahead_c[0];
   end
 
@@ -210,25 +236,25 @@ module gq_match
   assign hit_tpl = new_hit ? tpl_e : hit_tpl_pre_d;
   assign hit_vec = new_hit ? alloc_e_q : (killed ? '0 : hit_pre_d);
 
+  assign entry_d = INDEX_W'(cmd_d.index);
   assign any_free = ~&valid_q;
-  assign free_onehot = first64(~valid_q);
-  assign index_onehot = STORE_ENTRIES'(1) << cmd_d.index;
+  assign free_onehot = first_entry(~valid_q);
+  assign index_onehot = ENTRIES'(1) << entry_d;
 
   // Recheck an age-out target. It must still hold the owner it was chosen
   // for, whose key was read in the stage before. The allocation count lags a
   // cycle, so an allocation in the last cycle also means a new owner. The class and role are current, but the age vector has not seen the
   // writes of the last two decisions yet.
-  assign same_owner = valid_q[cmd_d.index] && !alloc_e_q[cmd_d.index] &&
-      (gen_q[cmd_d.index] == cmd_d.gen);
-  assign flushable = !role_owns(cfg.cfg.role, entry_class[cmd_d.index]);
-  assign aged = aged_q[cmd_d.index] && !write_e_q[cmd_d.index] && !write_f_q[cmd_d.index];
+  assign same_owner = valid_q[entry_d] && !alloc_e_q[entry_d] && (gen_q[entry_d] == cmd_d.gen);
+  assign flushable = !role_owns(cfg.cfg.role, entry_class[entry_d]);
+  assign aged = aged_q[entry_d] && !write_e_q[entry_d] && !write_f_q[entry_d];
   assign target_ok = same_owner && (flushable || aged);
 
   // Decide the outcome
   always_comb begin
     outcome_d = OUT_NONE;
     if (cmd_d.valid && cmd_d.internal) begin
-      if (target_ok) outcome_d = tpl_q[cmd_d.index] ? OUT_AGE_TPL : OUT_AGE_TS;
+      if (target_ok) outcome_d = tpl_q[entry_d] ? OUT_AGE_TPL : OUT_AGE_TS;
     end else if (cmd_d.valid) begin
       case (cmd_d.req.op)
         OP_TS_INSERT: begin
@@ -252,9 +278,9 @@ module gq_match
   end
 
   always_comb begin
-    if (cmd_d.internal) target_index = cmd_d.index;
+    if (cmd_d.internal) target_index = entry_d;
     else if (any_hit) target_index = hit_index;
-    else target_index = lowest64(~valid_q);
+    else target_index = lowest_entry(~valid_q);
   end
 
   always_comb begin
@@ -281,8 +307,8 @@ module gq_match
       tpl_q     <= '0;
       alloc_e_q <= '0;
       alloc_f_q <= '0;
-      for (int e = 0; e < STORE_ENTRIES; e++) entry_class[e] <= CLS_SYNC_TX;
-      for (int e = 0; e < STORE_ENTRIES; e++) gen_q[e] <= '0;
+      for (int e = 0; e < ENTRIES; e++) entry_class[e] <= CLS_SYNC_TX;
+      for (int e = 0; e < ENTRIES; e++) gen_q[e] <= '0;
       write_e_q <= '0;
       write_f_q <= '0;
     end else begin
@@ -290,7 +316,7 @@ module gq_match
       tpl_q     <= (tpl_q & ~alloc_now) | (cmd_d.req.op == OP_TEMPLATE ? alloc_now : '0);
       alloc_e_q <= alloc_now;
       alloc_f_q <= alloc_e_q;
-      for (int e = 0; e < STORE_ENTRIES; e++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
         if (alloc_now[e]) entry_class[e] <= cmd_d.req.key.mcls;
         if (alloc_e_q[e]) gen_q[e] <= gen_q[e] + 1'b1;
       end
@@ -310,11 +336,8 @@ module gq_match
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      outcome_e <= OUT_NONE;
-    end else begin
-      outcome_e <= outcome_d;
-    end
+    if (!rst_n) outcome_e <= OUT_NONE;
+    else outcome_e <= outcome_d;
   end
 
   always_ff @(posedge clk) begin
@@ -339,7 +362,7 @@ module gq_match
 
   gq_ram_1r1w #(
       .WIDTH($bits(gq_mdata_t)),
-      .DEPTH(STORE_ENTRIES)
+      .DEPTH(ENTRIES)
   ) u_data (
       .clk    (clk),
       .wr_en  (ram_wr_en),
