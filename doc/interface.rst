@@ -879,12 +879,17 @@ Flush
 An entry whose class the current role does not own is flushed as by age-out,
 whether it was written before or after the role changed. After a change of
 ``role`` in cycle r, the first flush outcome appears in cycle r + 9 when no
-other request waits, and the others follow as age-out outcomes do. The
-age-out logic makes no request in cycle r + 1, because its choice for that
-cycle was made under the old role, so a source that waits can be issued in
-its place. The flush of an entry allocated by a request issued in cycle i
-appears no earlier than cycle i + 13. A request in flight during the change
-sees the old or the new role.
+other request waits, and the others follow as age-out outcomes do. An
+age-out or flush request issued in cycle i does nothing when the role changes
+in any cycle from i - 1 to i + 3, because its entry was chosen under the role
+of cycle i - 2. The flush of an entry allocated by a request issued in cycle i
+appears no earlier than cycle i + 13.
+
+When no other request waits, the age-out logic issues a request in every
+cycle, each for a different entry. The flushes of n entries that a role
+change in cycle r made flushable therefore appear in cycles r + 9 to r + 8 +
+n, and n entries that expire in the same cycle leave in n consecutive
+cycles.
 
 Outcome counters
 ~~~~~~~~~~~~~~~~

@@ -1798,6 +1798,7 @@ package gq_match_unit_pkg;
         "match_fifo_bound": t_fifo_bound();
         "match_stale_flush": t_stale_flush();
         "match_role_flush": t_role_flush();
+        "match_flush_rate": t_flush_rate();
         "match_rand_master": t_rand("master", 30000);
         "match_rand_slave": t_rand("slave", 30000);
         "match_rand_roles": t_rand("roles", 40000);
@@ -1805,6 +1806,7 @@ package gq_match_unit_pkg;
         "match_rand_age": t_rand("age", 30000);
         "match_rand_reset": t_rand("reset", 30000);
         "match_rand_flush": t_rand("flush", 30000);
+        "match_rand_mix": t_rand("mix", 30000);
         default: gq_report::error({"unknown test ", test});
       endcase
       env.drain(test);
@@ -3096,6 +3098,85 @@ package gq_match_unit_pkg;
       end
     endtask
 
+    // Present n slave-class timestamps, two every other cycle
+    task fill_slave(int unsigned n, int unsigned base);
+      for (int unsigned i = 0; i < n; i += 2) begin
+        env.present(SRC_RX, env.insert(env.key(CLS_SYNC_RX, i & 1, 0, 16'(base + i))));
+        env.present(SRC_TX, env.insert(env.key(CLS_DREQ_TX, 0, i & 1, 16'(base + i + 1))));
+        env.steps(2);
+      end
+    endtask
+
+    // Check that n age-out or flush outcomes from cycle first on are back to back
+    function void check_rate(longint from, longint first, int unsigned n, string what);
+      gq_report::check(sb.first_age_outcome(from) == first, $sformatf(
+                       "%s: first outcome in cycle %0d, due in cycle %0d", what,
+                       sb.first_age_outcome(from), first));
+      for (int unsigned k = 0; k < n; k++) begin
+        gq_report::check(sb.nth_age_outcome(from, k) == first + k, $sformatf(
+                         "%s: outcome %0d in cycle %0d, due in cycle %0d", what, k,
+                         sb.nth_age_outcome(from, k), first + k));
+      end
+    endfunction
+
+    // Flushes and age-outs leave one per cycle when nothing else waits, also
+    // after a reset that cut a flush stream with aged entries outstanding
+    task t_flush_rate();
+      longint r;
+      longint p;
+      int unsigned n;
+      env.cfg.age_tick  = 64;
+      env.cfg.age_limit = 2;
+      start(ROLE_SLAVE);
+
+      // Flush a full stream on an idle store
+      fill_slave(24, 16'h0100);
+      idle(20);
+      n = sb.best().model.entries.num();
+      gq_report::check(n == 24, $sformatf("model holds %0d entries before the flush, not 24", n));
+      env.cfg.role = ROLE_MASTER;
+      env.step();
+      r = env.cyc;
+      idle(n + 20);
+      check_rate(r, r + 9, n, "flush on an idle store");
+      gq_report::check(sb.best().model.entries.num() == 0, "entries left after the flush");
+
+      // Let entries age out, then reset while the flush of the rest streams
+      env.cfg.role = ROLE_SLAVE;
+      idle(20);
+      fill_slave(16, 16'h0200);
+      idle(200);
+      fill_slave(16, 16'h0300);
+      idle(20);
+      env.cfg.role = ROLE_MASTER;
+      env.steps(12);
+      env.rst_n = 1'b0;
+      env.steps(2);
+      env.rst_n = 1'b1;
+      env.cfg.role = ROLE_SLAVE;
+
+      // Refill from the first cycle after reset. The age period restarts at
+      // reset, so every entry expires at the same tick and they leave back to back.
+      p = env.cyc;
+      fill_slave(20, 16'h0400);
+      idle(12);
+      gq_report::check(sb.best().model.entries.num() == 20, $sformatf(
+                       "model holds %0d entries after the reset, not 20",
+                       sb.best().model.entries.num()));
+      idle(200);
+      check_rate(p, sb.first_age_outcome(p), 20, "age-out after a reset");
+      gq_report::check(sb.best().model.entries.num() == 0, "entries left after the age-out");
+
+      // Flush a full stream again after the reset
+      fill_slave(20, 16'h0500);
+      idle(20);
+      env.cfg.role = ROLE_MASTER;
+      env.step();
+      r = env.cyc;
+      idle(40);
+      check_rate(r, r + 9, 20, "flush after a reset");
+    endtask
+
     // Ingress and egress at their request bound while every requester waits
     task t_fifo_bound();
       gq_event_e kind;
@@ -3192,6 +3273,14 @@ package gq_match_unit_pkg;
       return p;
     endfunction
 
+    function gq_match_profile mix_profile();
+      gq_match_profile p = full_profile();
+      p.w_rx  = '{15, 45, 20, 20};
+      p.w_tx  = '{70, 5, 25};
+      p.reuse = 30;
+      return p;
+    endfunction
+
     task t_rand(string kind, int unsigned cycles);
       gq_match_profile prof;
       gq_role_e roles[4] = '{ROLE_MASTER, ROLE_SLAVE, ROLE_PASSIVE, ROLE_DISABLED};
@@ -3202,6 +3291,7 @@ package gq_match_unit_pkg;
         "roles": prof = role_profile();
         "flush": prof = role_profile();
         "full":  prof = full_profile();
+        "mix":   prof = mix_profile();
         default: prof = master_profile();
       endcase
       if (kind == "age") begin
@@ -3210,12 +3300,16 @@ package gq_match_unit_pkg;
         prof.rate = '{35, 35, 30};
         prof.reuse = 25;
       end
+      if (kind == "mix") begin
+        env.cfg.age_tick  = 32;
+        env.cfg.age_limit = 6;
+      end
       start((kind == "slave" || kind == "flush") ? ROLE_SLAVE : ROLE_MASTER);
       next_change = env.cyc + 300 + rnd_below(700);
       next_reset  = env.cyc + 1000 + rnd_below(2000);
       for (int unsigned i = 0; i < cycles; i++) begin
         // Change the role now and then
-        if (kind == "roles" && env.cyc >= next_change) begin
+        if ((kind == "roles" || kind == "mix") && env.cyc >= next_change) begin
           env.cfg.role = (rnd_below(3) == 0) ? roles[rnd_below(4)] : roles[rnd_below(2)];
           next_change  = env.cyc + 100 + rnd_below(900);
         end
@@ -3265,6 +3359,15 @@ package gq_match_unit_pkg;
           require(CNT_SYNC_TIMEOUT);
           require(CNT_TIMEOUT_OTHER);
           require(CNT_TEMPLATE_DUP);
+        end
+        "mix": begin
+          require(CNT_SYNC_STORE_FULL);
+          require(CNT_TEMPLATE_DROP);
+          require(CNT_SYNC_TIMEOUT);
+          require(CNT_ORPHAN_TEMPLATE);
+          require(CNT_SYNC_FOLLOW_UP);
+          require(CNT_MATCH_SYNC_RX);
+          require(CNT_MATCH_DELAY_TX);
         end
         "roles": begin
           require(CNT_SYNC_FOLLOW_UP);

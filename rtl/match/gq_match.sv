@@ -90,6 +90,10 @@ module gq_match
   logic                        flushable;
   logic                        aged;
   logic                        target_ok;
+  gq_role_e                    role_q;
+  logic                        role_change;
+  logic       [           3:0] role_change_q;
+  logic                        role_moved;
   logic       [   INDEX_W-1:0] target_index;
   gq_mout_e                    outcome_d;
   logic       [   ENTRIES-1:0] alloc_now;
@@ -241,14 +245,33 @@ module gq_match
   assign free_onehot = first_entry(~valid_q);
   assign index_onehot = ENTRIES'(1) << entry_d;
 
+  // Keep the role changes of the last four cycles
+  assign role_change = (cfg.cfg.role != role_q);
+  assign role_moved = role_change || (|role_change_q);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      role_q        <= cfg.cfg.role;
+      role_change_q <= {role_change_q[2:0], role_change};
+    end else begin
+      role_q        <= ROLE_DISABLED;
+      role_change_q <= '0;
+    end
+  end
+
   // Recheck an age-out target. It must still hold the owner it was chosen
   // for, whose key was read in the stage before. The allocation count lags a
-  // cycle, so an allocation in the last cycle also means a new owner. The class and role are current, but the age vector has not seen the
-  // writes of the last two decisions yet.
+  // cycle, so an allocation in the last cycle also means a new owner. The
+  // class and role are current, but the age vector has not seen the writes of
+  // the last two decisions yet.
   assign same_owner = valid_q[entry_d] && !alloc_e_q[entry_d] && (gen_q[entry_d] == cmd_d.gen);
   assign flushable = !role_owns(cfg.cfg.role, entry_class[entry_d]);
   assign aged = aged_q[entry_d] && !write_e_q[entry_d] && !write_f_q[entry_d];
-  assign target_ok = same_owner && (flushable || aged);
+
+  // The entry was chosen under the role of two cycles before the issue. Void
+  // the request when the role has changed since then, because a new role can
+  // make the entry flushable before its own first flush is due.
+  assign target_ok = same_owner && !role_moved && (flushable || aged);
 
   // Decide the outcome
   always_comb begin

@@ -26,21 +26,19 @@ module gq_match_age
 
   localparam int unsigned AGE_W = 8;
 
-  logic     [       31:0] tick_period_q;
-  logic     [       31:0] tick_count_q;
-  logic     [  AGE_W-1:0] age_count_q;
-  logic                   age_en;
-  logic     [  AGE_W-1:0] stamp_q       [ENTRIES];
-  logic     [ENTRIES-1:0] old_q;
-  logic     [ENTRIES-1:0] candidates;
-  logic     [ENTRIES-1:0] expire_q;
-  logic     [ENTRIES-1:0] busy;
-  logic     [ENTRIES-1:0] first;
-  logic     [ENTRIES-1:0] pick_onehot_q;
-  logic     [ENTRIES-1:0] flight_q      [      4];
-  logic     [  GEN_W-1:0] expire_gen_q  [ENTRIES];
-  gq_role_e               role_q;
-  logic                   role_steady;
+  logic [       31:0] tick_period_q;
+  logic [       31:0] tick_count_q;
+  logic [  AGE_W-1:0] age_count_q;
+  logic               age_en;
+  logic [  AGE_W-1:0] stamp_q       [ENTRIES];
+  logic [ENTRIES-1:0] old_q;
+  logic [ENTRIES-1:0] candidates;
+  logic [ENTRIES-1:0] expire_q;
+  logic [ENTRIES-1:0] busy;
+  logic [ENTRIES-1:0] first;
+  logic [ENTRIES-1:0] pick_onehot_q;
+  logic [ENTRIES-1:0] flight_q      [      4];
+  logic [  GEN_W-1:0] expire_gen_q  [ENTRIES];
 
   // Pad a smaller store to the width of the package helpers
   function automatic logic [ENTRIES-1:0] first_entry(logic [ENTRIES-1:0] bits);
@@ -128,18 +126,11 @@ module gq_match_age
   assign candidates = expire_q & ~busy & ~(pick_grant ? pick_onehot_q : '0);
   assign first = first_entry(candidates);
 
-  // Drop the pick made in the cycle that the role changes. It comes from the
-  // expiry vector of the old role, and a flush may act only on a role that
-  // has held since its choice.
-  assign role_steady = (role == role_q);
-
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      role_q        <= role;
-      pick_valid_q  <= role_steady && (|candidates);
+      pick_valid_q  <= |candidates;
       pick_onehot_q <= first;
     end else begin
-      role_q        <= ROLE_DISABLED;
       pick_valid_q  <= 1'b0;
       pick_onehot_q <= '0;
     end
