@@ -339,7 +339,7 @@ module gq_match_chk
     job_expect_slot  = cmd_d.req.slot;
     case (outcome_d)
       OUT_FILL_TS, OUT_DUP_TPL: job_expect_slot = slot_q[hit_index];
-      OUT_AGE_TPL: job_expect_slot = slot_q[cmd_d.index];
+      OUT_AGE_TPL: job_expect_slot = slot_q[INDEX_W'(cmd_d.index)];
       OUT_FILL_TPL, OUT_FULL_TPL: job_expect_slot = cmd_d.req.slot;
       default: job_expect_valid = 1'b0;
     endcase
