@@ -51,30 +51,63 @@ mutants:
 clean:
 	rm -rf $(BUILD)
 
-# Synthesize gq_ptp_top for ASAP7 and time it at both corners
+# Synthesize gq_ptp_top and each unit block for ASAP7, and time the top at both corners
 FLOW_HOME ?= /opt/orfs/flow
 SYN_DIR = $(abspath $(BUILD))/syn
-SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk GQ_SYN_DIR=$(SYN_DIR)
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/src/syn/config.mk GQ_SYN_DIR=$(SYN_DIR)
 SYN_NETLIST = $(SYN_DIR)/results/asap7/gq_ptp_top/base/1_2_yosys.v
 ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+BLOCKS_F := syn/blocks/gq_blocks.f
+UNITS := gq_fup gq_servo gq_tod gq_rx gq_tx gq_match gq_regs
 
-.PHONY: synth synth-gl
+# Copy rtl/gq_ptp.f with its sources, the blocks $(3), the SDC, the config and
+# the sign-off hook into $(1)/src, and run $(2) first when the copy differs from the last one
+define snapshot
+	@rm -rf $(1)/src.new && mkdir -p $(1)/src.new
+	@for f in $(RTL_F) $$(cat $(RTL_F)) $(3) syn/constraints.sdc syn/config.mk syn/signoff.tcl; do \
+	  mkdir -p $(1)/src.new/$$(dirname $$f); cp -p $$f $(1)/src.new/$$f; done
+	@if ! diff -rq $(1)/src $(1)/src.new > /dev/null 2>&1; then $(2); fi
+	@rm -rf $(1)/src && mv $(1)/src.new $(1)/src
+endef
+
+.PHONY: synth synth-gl pnr
 
 synth:
-	@echo "synth: snapshot of $(RTL_F) in $(SYN_DIR)/src"
-	@rm -rf $(SYN_DIR)/src.new && mkdir -p $(SYN_DIR)/src.new/rtl
-	@cp -p $(RTL_F) $(SYN_DIR)/src.new/rtl/
-	@for f in $$(cat $(RTL_F)); do mkdir -p $(SYN_DIR)/src.new/$$(dirname $$f); cp -p $$f $(SYN_DIR)/src.new/$$f; done
-	@if ! diff -rq $(SYN_DIR)/src $(SYN_DIR)/src.new > /dev/null 2>&1; then rm -f $(SYN_DIR)/results/asap7/gq_ptp_top/base/1_*; fi
-	@rm -rf $(SYN_DIR)/src && mv $(SYN_DIR)/src.new $(SYN_DIR)/src
-	@echo "synth: yosys (log in $(SYN_DIR)/logs)"
+	@echo "synth: snapshot of the sources in $(SYN_DIR)/src"
+	$(call snapshot,$(SYN_DIR),rm -f $(SYN_DIR)/results/asap7/*/base/1_* $(SYN_DIR)/results/asap7/*/base/clock_period.txt,$$(cat $(BLOCKS_F)))
+	@echo "synth: yosys on gq_ptp_top (log in $(SYN_DIR)/logs)"
 	TMPDIR=/tmp $(SYN_FLOW) synth
+	@for unit in $(UNITS); do \
+	  echo "synth: yosys on $$unit alone through $${unit}_blk"; \
+	  TMPDIR=/tmp $(SYN_FLOW) GQ_UNIT=$$unit synth > $(SYN_DIR)/$$unit.txt 2>&1 \
+	    || { tail -20 $(SYN_DIR)/$$unit.txt; exit 1; }; \
+	done
 	@echo "synth: OpenSTA at WC and BC"
-	GQ_NETLIST=$(SYN_NETLIST) GQ_SDC=$(CURDIR)/syn/constraints.sdc GQ_REPORT_DIR=$(SYN_DIR)/timing \
+	GQ_NETLIST=$(SYN_NETLIST) GQ_SDC=$(SYN_DIR)/src/syn/constraints.sdc GQ_REPORT_DIR=$(SYN_DIR)/timing GQ_RESET_UNBUFFERED=1 \
 	  GQ_WC_LIBS="$$($(SYN_FLOW) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
 	  GQ_BC_LIBS="$$($(SYN_FLOW) print-BC_LIB_FILES | sed 's/^BC_LIB_FILES: //')" \
 	  sta -no_splash -exit syn/timing.tcl > $(SYN_DIR)/timing.log 2>&1 || { tail -20 $(SYN_DIR)/timing.log; exit 1; }
-	python3 syn/report.py $(SYN_DIR)
+	python3 syn/report.py $(SYN_DIR) $(UNITS)
+
+# Lay out one unit (UNIT=gq_fup) through its block, or every unit in turn
+PNR_DIR = $(abspath $(BUILD))/pnr
+UNIT ?=
+
+pnr:
+ifeq ($(UNIT),)
+	@failed=""; for unit in $(UNITS); do \
+	  $(MAKE) --no-print-directory pnr UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+else
+	@test -f syn/blocks/$(UNIT)_blk.sv || { echo "pnr: no block syn/blocks/$(UNIT)_blk.sv"; exit 1; }
+	@echo "pnr: snapshot of the sources in $(PNR_DIR)/$(UNIT)/src"
+	$(call snapshot,$(PNR_DIR)/$(UNIT),rm -rf $(addprefix $(PNR_DIR)/$(UNIT)/,results logs reports objects),syn/blocks/$(UNIT)_blk.sv)
+	@echo "pnr: OpenROAD flow on $(UNIT)_blk (logs in $(PNR_DIR)/$(UNIT)/logs)"
+	TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/$(UNIT)/src/syn/config.mk \
+	  GQ_SYN_DIR=$(PNR_DIR)/$(UNIT) GQ_UNIT=$(UNIT) finish
+	python3 syn/check_pnr.py $(PNR_DIR)/$(UNIT) $(UNIT)_blk
+endif
 
 # Simulate the synthesized netlist from X in Icarus
 synth-gl:

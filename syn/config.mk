@@ -1,8 +1,13 @@
-# Grassquit-PTP synthesis on ASAP7
+# Grassquit-PTP synthesis and layout on ASAP7
 
 export PLATFORM = asap7
-export DESIGN_NAME = gq_ptp_top
-export DESIGN_NICKNAME = gq_ptp_top
+
+# Design
+# GQ_UNIT names one unit (gq_fup) to build alone through its block in
+# syn/blocks. Left empty, the whole core gq_ptp_top is built.
+export GQ_UNIT ?=
+export DESIGN_NAME = $(if $(GQ_UNIT),$(GQ_UNIT)_blk,gq_ptp_top)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # Paths
 GQ_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
@@ -10,9 +15,17 @@ export GQ_SYN_DIR ?= $(GQ_ROOT)/build/syn
 export GQ_SYN_SRC ?= $(GQ_SYN_DIR)/src
 export WORK_HOME = $(GQ_SYN_DIR)
 
-# Sources from the snapshot that make synth takes of rtl/gq_ptp.f
-export VERILOG_FILES = $(addprefix $(GQ_SYN_SRC)/,$(shell cat $(GQ_SYN_SRC)/rtl/gq_ptp.f))
-export SDC_FILE = $(GQ_ROOT)/syn/constraints.sdc
+# Sources from the snapshot that make synth or make pnr takes
+export VERILOG_FILES = $(addprefix $(GQ_SYN_SRC)/,$(shell cat $(GQ_SYN_SRC)/rtl/gq_ptp.f) \
+                         $(if $(GQ_UNIT),syn/blocks/$(GQ_UNIT)_blk.sv))
+export SDC_FILE = $(GQ_SYN_SRC)/syn/constraints.sdc
+
+# Reduced sizes
+# Top parameters of a block, as name value pairs, for a unit that is too large
+# to route whole (for example GQ_PARAMS_gq_match = ENTRIES 16).
+GQ_PARAMS_gq_match ?=
+GQ_PARAMS_gq_servo ?=
+export VERILOG_TOP_PARAMS = $(GQ_PARAMS_$(GQ_UNIT))
 
 # Front end and mapping
 export SYNTH_HDL_FRONTEND = slang
@@ -41,5 +54,17 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Floorplan and placement
+# The blocks carry every interface signal as a pin, more than a thousand on
+# the stream units, so the core is kept roomy for pins and for routing.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.55
+
+# Count unrouted nets and report slack per corner after the final report
+export POST_FINAL_REPORT_TCL = $(GQ_ROOT)/syn/signoff.tcl
+
 # Machine share
-export NUM_CORES = 4
+GQ_MAX_CORES ?= 4
+export NUM_CORES := $(shell n=$$(nproc); echo $$(( n < $(GQ_MAX_CORES) ? n : $(GQ_MAX_CORES) )))

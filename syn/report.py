@@ -32,6 +32,16 @@ def read_stat(path):
     return cells, area, macros
 
 
+def stat_flops(path):
+    """Count the flops in the yosys stat report."""
+    flops = 0
+    for line in path.read_text().splitlines():
+        match = re.match(r"\s*(\d+)\s+\S+\s+(?:ASYNC_)?DFF\w+$", line)
+        if match:
+            flops += int(match.group(1))
+    return flops
+
+
 def read_instances(netlist):
     """Count macros and flops per unit from the netlist."""
     macros = {}
@@ -110,8 +120,29 @@ def worst_by(records, key):
     return worst
 
 
+def unit_table(build, units):
+    """Print size and macros of every unit synthesized alone through its block."""
+    ok = True
+    print("\nunit         cells    flops   area um^2   macros")
+    for unit in units:
+        stat = build / "reports/asap7" / f"{unit}_blk/base/synth_stat.txt"
+        if not stat.is_file():
+            print(f"  {unit:10s} ERROR no {stat}")
+            ok = False
+            continue
+        cells, area, macros = read_stat(stat)
+        if cells is None or area is None:
+            print(f"  {unit:10s} ERROR no cell count or area in {stat}")
+            ok = False
+            continue
+        macro_text = ", ".join(f"{count} x {name}" for name, count in sorted(macros.items())) or "none"
+        print(f"  {unit:10s} {cells:7d} {stat_flops(stat):8d} {area:11.0f}   {macro_text}")
+    return ok
+
+
 def main():
     build = Path(sys.argv[1] if len(sys.argv) > 1 else "build/syn")
+    units = sys.argv[2:]
     reports = build / "reports/asap7/gq_ptp_top/base"
     results = build / "results/asap7/gq_ptp_top/base"
     timing = build / "timing"
@@ -128,6 +159,10 @@ def main():
     print("flops " + ", ".join(f"{unit} {count}" for unit, count in sorted(unit_flops.items())))
     for name, bits in flop_rams(results / "mem.json"):
         print(f"ERROR RAM {name} of {bits} bits was not mapped to macros")
+        ok = False
+
+    # Each unit alone
+    if units and not unit_table(build, units):
         ok = False
 
     # Worst setup and hold slack per group and corner
@@ -161,7 +196,7 @@ def main():
         print(f"  {name:12s} {record['slack']:9.1f} {record['depth']:6d} {record['arrival']:8.1f}  "
               f"{record['start']} -> {record['end']}")
 
-    print("\nreport: " + ("every setup path meets 1667 ps" if ok else "setup misses or unmapped RAMs above"))
+    print("\nreport: " + ("every setup path meets 1667 ps" if ok else "setup misses, unmapped RAMs or missing units above"))
     return 0 if ok else 1
 
 
