@@ -23,7 +23,10 @@ def read_json(path):
 def metric(data, key, path):
     if key not in data:
         raise Missing(f"no {key} in {path}")
-    return data[key]
+    value = data[key]
+    if isinstance(value, bool) or not isinstance(value, (int, float)):
+        raise Missing(f"{key} in {path} is not a number: {value!r}")
+    return value
 
 
 def read_signoff(path):

@@ -33,8 +33,11 @@ foreach corner $::env(CORNERS) {
     set failing 0
     foreach path [find_timing_paths -path_delay $delay -scenes $corner -slack_max 0 \
                     -group_path_count 1000000 -endpoint_path_count 1] {
-      set tns [expr {$tns + [get_property $path slack]}]
-      incr failing
+      set slack [get_property $path slack]
+      if {$slack < 0} {
+        set tns [expr {$tns + $slack}]
+        incr failing
+      }
     }
     if {$worst eq ""} {
       puts $rpt "$corner $check no paths"
