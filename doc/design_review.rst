@@ -6,7 +6,8 @@ the requirements and the plan. They worked concrete cases through the plan
 and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
-cover it. R3-1 was found in simulation after the servo RTL was written, and
+cover it. R3-1 and R3-2 were found after the RTL was written, R3-1 by a
+review of the landed design and R3-2 in simulation of the servo. For both,
 the specification, the reference model and the RTL were changed together.
 Every test named here runs in ``make test``, and the synthesis run
 is ``make synth``.
