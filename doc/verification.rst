@@ -12,7 +12,8 @@ named constraint blocks. A random test draws a description with
 ``randomize() with {...}``. The description then builds the frame bytes, and
 the port model (``dv/tb/gq_port_model.sv``) and the scoreboard
 (``dv/tb/gq_frame_scoreboard.sv``) predict every output from those bytes, so
-no test needs to know what it drew.
+no test needs to know what it drew. The directed frame tests set the fields
+of the same classes by hand and draw nothing.
 
 .. list-table::
    :header-rows: 1
