@@ -164,7 +164,7 @@ module gq_match
   always_ff @(posedge clk) begin
     cmd_c.index <= cmd_b.index;
     cmd_c.gen   <= cmd_b.gen;
-    cmd_c.req   <= unpack_link(cmd_b.word);
+    cmd_c.req   <= cmd_b.word;
     cmd_d.index <= cmd_c.index;
     cmd_d.gen   <= cmd_c.gen;
     key_entry_d <= key_q[INDEX_W'(cmd_c.index)];
@@ -350,12 +350,11 @@ module gq_match
 
   // Carry the decision to the RAM read stage
   always_comb begin
-    pay_d.ts_valid = cmd_d.req.ts_valid;
-    pay_d.epoch    = cmd_d.req.epoch;
-    pay_d.ts       = cmd_d.req.ts;
-    pay_d.corr     = cmd_d.req.corr;
-    pay_d.body_ts  = cmd_d.req.body_ts;
-    pay_d.slot     = cmd_d.req.slot;
+    pay_d.ts_valid   = cmd_d.req.ts_valid;
+    pay_d.epoch      = cmd_d.req.epoch;
+    pay_d.time_field = cmd_d.req.time_field;
+    pay_d.corr       = cmd_d.req.corr;
+    pay_d.slot       = cmd_d.req.slot;
   end
 
   always_ff @(posedge clk) begin
@@ -375,12 +374,10 @@ module gq_match
       (outcome_e == OUT_DUP_TPL);
 
   always_comb begin
-    ram_wr_word          = '0;
-    ram_wr_word.slot     = pay_e.slot;
-    ram_wr_word.ts_valid = pay_e.ts_valid;
-    ram_wr_word.epoch    = pay_e.epoch;
-    ram_wr_word.ts       = pay_e.ts;
-    ram_wr_word.corr     = pay_e.corr;
+    ram_wr_word.slot  = pay_e.slot;
+    ram_wr_word.epoch = pay_e.epoch;
+    ram_wr_word.ts    = pay_e.time_field;
+    ram_wr_word.corr  = pay_e.corr;
   end
 
   gq_ram_1r1w #(

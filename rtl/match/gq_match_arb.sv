@@ -28,11 +28,11 @@ module gq_match_arb
   localparam int unsigned LINK_CNT_W = $clog2(LINK_FIFO_DEPTH + 1);
   localparam int unsigned FUP_CNT_W = $clog2(FUP_FIFO_DEPTH + 1);
 
-  gq_mlink_t                  rx_word;
-  gq_mlink_t                  tx_word;
+  gq_msrc_t                   rx_word;
+  gq_msrc_t                   tx_word;
   gq_mtpl_t                   fup_word;
-  gq_mlink_t                  rx_head;
-  gq_mlink_t                  tx_head;
+  gq_msrc_t                   rx_head;
+  gq_msrc_t                   tx_head;
   gq_mtpl_t                   fup_head;
   gq_mlink_t                  head       [SOURCES];
   logic      [   SOURCES-1:0] fifo_empty;
@@ -49,28 +49,41 @@ module gq_match_arb
   assign fifo_push[REQ_TX]  = tx_valid;
   assign fifo_push[REQ_FUP] = fup_valid;
 
-  // Pack the FIFO words
-  function automatic gq_mlink_t pack_link(gq_mreq_t req);
-    gq_mlink_t word;
+  // Pack the FIFO words. Ingress and egress requests carry no slot.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic gq_msrc_t pack_source(gq_mreq_t req);
+    gq_msrc_t word;
     word.op         = req.op;
     word.key        = req.key;
     word.ts_valid   = req.ts_valid;
     word.epoch      = req.epoch;
     word.time_field = (req.op == OP_LOOKUP) ? TS_W'(req.body_ts) : req.ts;
     word.corr       = req.corr;
-    word.slot       = req.slot;
     return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic gq_mlink_t widen_source(gq_msrc_t word);
+    gq_mlink_t link;
+    link.op         = word.op;
+    link.key        = word.key;
+    link.ts_valid   = word.ts_valid;
+    link.epoch      = word.epoch;
+    link.time_field = word.time_field;
+    link.corr       = word.corr;
+    link.slot       = '0;
+    return link;
   endfunction
 
 
-  assign rx_word       = pack_link(rx_req);
-  assign tx_word       = pack_link(tx_req);
+  assign rx_word       = pack_source(rx_req);
+  assign tx_word       = pack_source(tx_req);
   assign fup_word.key  = fup_key;
   assign fup_word.slot = fup_slot;
 
   // Source FIFOs
   gq_fifo #(
-      .WIDTH($bits(gq_mlink_t)),
+      .WIDTH($bits(gq_msrc_t)),
       .DEPTH(LINK_FIFO_DEPTH)
   ) u_rx_fifo (
       .clk      (clk),
@@ -85,7 +98,7 @@ module gq_match_arb
   );
 
   gq_fifo #(
-      .WIDTH($bits(gq_mlink_t)),
+      .WIDTH($bits(gq_msrc_t)),
       .DEPTH(LINK_FIFO_DEPTH)
   ) u_tx_fifo (
       .clk      (clk),
@@ -118,9 +131,9 @@ module gq_match_arb
   assign fifo_count[REQ_TX] = 5'(tx_count);
   assign fifo_count[REQ_FUP] = 5'(fup_count);
 
-  // Widen the engine head to a link word
-  assign head[REQ_RX] = rx_head;
-  assign head[REQ_TX] = tx_head;
+  // Widen the heads to link words
+  assign head[REQ_RX] = widen_source(rx_head);
+  assign head[REQ_TX] = widen_source(tx_head);
 
   always_comb begin
     head[REQ_FUP]      = '0;

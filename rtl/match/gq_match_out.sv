@@ -27,10 +27,12 @@ module gq_match_out
   gq_mpay_t               req_f;
   gq_key_t                key_f;
   gq_mdata_t              stored_f;
+  gq_mpick_t              pick_f;
   gq_mout_e               outcome_g;
-  gq_mpay_t               req_g;
   gq_key_t                key_g;
-  gq_mdata_t              stored_g;
+  gq_mpick_t              pick_g;
+  gq_mhigh_t              req_g;
+  gq_mhigh_t              stored_g;
   logic      [HALF_W-1:0] sum_lo_g;
   logic                   carry_g;
   logic      [HALF_W-1:0] sum_hi;
@@ -57,6 +59,22 @@ module gq_match_out
     stored_f <= stored_e;
   end
 
+  // Keep only the fields that the outcome reports. A stored timestamp always
+  // had valid time.
+  always_comb begin
+    pick_f.slot     = stored_f.slot;
+    pick_f.ts_valid = 1'b1;
+    pick_f.epoch    = stored_f.epoch;
+    pick_f.ts       = stored_f.ts;
+    pick_f.body_ts  = gq_ptp_ts_t'(req_f.time_field[$bits(gq_ptp_ts_t)-1:0]);
+    if ((outcome_f == OUT_FILL_TPL) || (outcome_f == OUT_FULL_TPL)) pick_f.slot = req_f.slot;
+    if ((outcome_f == OUT_FILL_TS) || (outcome_f == OUT_FULL_TS)) begin
+      pick_f.ts_valid = req_f.ts_valid;
+      pick_f.epoch    = req_f.epoch;
+      pick_f.ts       = req_f.time_field;
+    end
+  end
+
   // Add the low correction halves
   always_ff @(posedge clk) begin
     if (!rst_n) outcome_g <= OUT_NONE;
@@ -64,9 +82,10 @@ module gq_match_out
   end
 
   always_ff @(posedge clk) begin
-    req_g    <= req_f;
-    key_g    <= key_f;
-    stored_g <= stored_f;
+    key_g               <= key_f;
+    pick_g              <= pick_f;
+    req_g.corr          <= req_f.corr[CORR_W-1:HALF_W];
+    stored_g.corr       <= stored_f.corr[CORR_W-1:HALF_W];
     {carry_g, sum_lo_g} <= {1'b0, stored_f.corr[HALF_W-1:0]} + {1'b0, req_f.corr[HALF_W-1:0]};
   end
 
@@ -95,50 +114,50 @@ module gq_match_out
     case (outcome_g)
       OUT_FILL_TS: begin
         job_valid_n = 1'b1;
-        job_n.slot = stored_g.slot;
-        job_n.epoch = req_g.epoch;
-        job_n.ts = req_g.ts;
+        job_n.slot = pick_g.slot;
+        job_n.epoch = pick_g.epoch;
+        job_n.ts = pick_g.ts;
         count_n[is_sync?CNT_SYNC_FOLLOW_UP : CNT_DELAY_RESP_SENT] = 1'b1;
       end
       OUT_FILL_TPL: begin
         job_valid_n = 1'b1;
-        job_n.slot = req_g.slot;
-        job_n.epoch = stored_g.epoch;
-        job_n.ts = stored_g.ts;
+        job_n.slot = pick_g.slot;
+        job_n.epoch = pick_g.epoch;
+        job_n.ts = pick_g.ts;
         count_n[is_sync?CNT_SYNC_FOLLOW_UP : CNT_DELAY_RESP_SENT] = 1'b1;
       end
       OUT_DUP_TS: begin
         evt_valid_n = 1'b1;
         evt_n.kind = EV_DUPLICATE;
-        evt_n.ts_valid = stored_g.ts_valid;
-        evt_n.epoch = stored_g.epoch;
-        evt_n.ts = stored_g.ts;
+        evt_n.ts_valid = pick_g.ts_valid;
+        evt_n.epoch = pick_g.epoch;
+        evt_n.ts = pick_g.ts;
         count_n[is_sync?CNT_SYNC_DUPLICATE : CNT_DUPLICATE_OTHER] = 1'b1;
       end
       OUT_DUP_TPL: begin
         job_valid_n = 1'b1;
         job_n.drop = 1'b1;
-        job_n.slot = stored_g.slot;
+        job_n.slot = pick_g.slot;
         evt_valid_n = 1'b1;
         evt_n.kind = EV_TEMPLATE_DUP;
-        evt_n.slot = stored_g.slot;
+        evt_n.slot = pick_g.slot;
         count_n[CNT_TEMPLATE_DUP] = 1'b1;
       end
       OUT_FULL_TS: begin
         evt_valid_n = 1'b1;
         evt_n.kind = EV_STORE_FULL;
-        evt_n.ts_valid = req_g.ts_valid;
-        evt_n.epoch = req_g.epoch;
-        evt_n.ts = req_g.ts;
+        evt_n.ts_valid = pick_g.ts_valid;
+        evt_n.epoch = pick_g.epoch;
+        evt_n.ts = pick_g.ts;
         count_n[is_sync?CNT_SYNC_STORE_FULL : CNT_STORE_FULL_OTHER] = 1'b1;
       end
       OUT_FULL_TPL: begin
         job_valid_n = 1'b1;
         job_n.drop = 1'b1;
-        job_n.slot = req_g.slot;
+        job_n.slot = pick_g.slot;
         evt_valid_n = 1'b1;
         evt_n.kind = EV_TEMPLATE_DROP;
-        evt_n.slot = req_g.slot;
+        evt_n.slot = pick_g.slot;
         count_n[CNT_TEMPLATE_DROP] = 1'b1;
       end
       OUT_NO_TIME: begin
@@ -149,9 +168,9 @@ module gq_match_out
       OUT_MEAS: begin
         meas_valid_n = 1'b1;
         meas_n.kind = (key_g.mcls == CLS_SYNC_RX) ? MEAS_SYNC : MEAS_DELAY;
-        meas_n.epoch = stored_g.epoch;
-        meas_n.local_ts = stored_g.ts;
-        meas_n.remote_ts = req_g.body_ts;
+        meas_n.epoch = pick_g.epoch;
+        meas_n.local_ts = pick_g.ts;
+        meas_n.remote_ts = pick_g.body_ts;
         meas_n.corr = overflow ? (stored_g.corr[CORR_W-1] ? CORR_MIN : CORR_MAX) : corr_sum;
         count_n[(key_g.mcls==CLS_SYNC_RX)?CNT_MATCH_SYNC_RX : CNT_MATCH_DELAY_TX] = 1'b1;
       end
@@ -161,18 +180,18 @@ module gq_match_out
       OUT_AGE_TS: begin
         evt_valid_n = 1'b1;
         evt_n.kind = EV_TIMEOUT;
-        evt_n.ts_valid = stored_g.ts_valid;
-        evt_n.epoch = stored_g.epoch;
-        evt_n.ts = stored_g.ts;
+        evt_n.ts_valid = pick_g.ts_valid;
+        evt_n.epoch = pick_g.epoch;
+        evt_n.ts = pick_g.ts;
         count_n[is_sync?CNT_SYNC_TIMEOUT : CNT_TIMEOUT_OTHER] = 1'b1;
       end
       OUT_AGE_TPL: begin
         job_valid_n = 1'b1;
         job_n.drop = 1'b1;
-        job_n.slot = stored_g.slot;
+        job_n.slot = pick_g.slot;
         evt_valid_n = 1'b1;
         evt_n.kind = EV_ORPHAN_TEMPLATE;
-        evt_n.slot = stored_g.slot;
+        evt_n.slot = pick_g.slot;
         count_n[CNT_ORPHAN_TEMPLATE] = 1'b1;
       end
       default: begin

@@ -34,6 +34,16 @@ package gq_match_pkg;
     logic [3:0]         slot;
   } gq_mlink_t;
 
+  // Ingress and egress FIFO words, which never carry a template slot
+  typedef struct packed {
+    gq_op_e             op;
+    gq_key_t            key;
+    logic               ts_valid;
+    logic [EPOCH_W-1:0] epoch;
+    gq_ts_t             time_field;
+    logic [63:0]        corr;
+  } gq_msrc_t;
+
   typedef struct packed {
     gq_key_t    key;
     logic [3:0] slot;
@@ -47,17 +57,19 @@ package gq_match_pkg;
     gq_mlink_t          word;
   } gq_missue_t;
 
+  // Compare and decision stages keep the packed FIFO word
   typedef struct packed {
     logic               valid;
     logic               internal;
     logic [ENTRY_W-1:0] index;
     logic [GEN_W-1:0]   gen;
-    gq_mreq_t           req;
+    gq_mlink_t          req;
   } gq_mcmd_t;
 
+  // Entry data. A stored timestamp always had valid time, so its valid bit
+  // is not kept.
   typedef struct packed {
     logic [3:0]         slot;
-    logic               ts_valid;
     logic [EPOCH_W-1:0] epoch;
     gq_ts_t             ts;
     logic [63:0]        corr;
@@ -67,11 +79,22 @@ package gq_match_pkg;
   typedef struct packed {
     logic               ts_valid;
     logic [EPOCH_W-1:0] epoch;
-    gq_ts_t             ts;
+    gq_ts_t             time_field;
     logic [63:0]        corr;
-    gq_ptp_ts_t         body_ts;
     logic [3:0]         slot;
   } gq_mpay_t;
+
+  // Timestamp and slot chosen for the output stage
+  typedef struct packed {
+    logic [3:0]         slot;
+    logic               ts_valid;
+    logic [EPOCH_W-1:0] epoch;
+    gq_ts_t             ts;
+    gq_ptp_ts_t         body_ts;
+  } gq_mpick_t;
+
+  // High correction half, kept at its own bit positions
+  typedef struct packed {logic [CORR_W-1:CORR_W/2] corr;} gq_mhigh_t;
 
   typedef enum logic [3:0] {
     OUT_NONE,
@@ -88,20 +111,6 @@ package gq_match_pkg;
     OUT_AGE_TS,
     OUT_AGE_TPL
   } gq_mout_e;
-
-  function automatic gq_mreq_t unpack_link(gq_mlink_t word);
-    gq_mreq_t req;
-    req          = '0;
-    req.op       = word.op;
-    req.key      = word.key;
-    req.ts_valid = word.ts_valid;
-    req.epoch    = word.epoch;
-    req.corr     = word.corr;
-    req.slot     = word.slot;
-    if (word.op == OP_LOOKUP) req.body_ts = gq_ptp_ts_t'(word.time_field[$bits(gq_ptp_ts_t)-1:0]);
-    else req.ts = word.time_field;
-    return req;
-  endfunction
 
   // Key chunk k of at most 32 bits
   function automatic logic [CHUNK_W-1:0] key_chunk(gq_key_t key, int unsigned k);
