@@ -195,14 +195,6 @@ Harnesses
    * - ``gq_match_arb``
      - as built, three request FIFOs and the age-out requester
      - none
-   * - ``gq_match``
-     - as built, 64 entries, with the data RAM's read data left free in the
-       ``entries`` task
-     - requests pair operation and class as the specification says, and the
-       engine does not ask again for a slot that waits for its job. Keys vary
-       in one bit of each 32-bit compare chunk and in the class, payloads are
-       zero, and the configuration is fixed except the role, with
-       ``AGE_TICK`` and ``AGE_LIMIT`` below 4
 
 Properties
 ~~~~~~~~~~
@@ -339,32 +331,6 @@ the checker of the same block unless a file is given.
      - proof, k = 1
      - pass
      - ``gq_match_arb_fv_chk``
-   * - ``gq_match``
-     - ``a_unique_key``
-     - no two valid entries hold one key
-     - bounded, 12 cycles
-     - pass
-     - ``a_unique_key``
-   * - ``gq_match``
-     - ``a_alloc_free``, ``a_free_valid``, ``a_entry_count``
-     - entries are allocated only when free and freed only when valid, and
-       the entry count equals allocations minus frees
-     - bounded, 12 cycles
-     - pass
-     - same names
-   * - ``gq_match``
-     - ``a_slot_single``, ``a_slot_owned``, ``a_slot_job``
-     - a template slot is held by at most one entry, only between its request
-       and its job, and gets one job
-     - bounded, 12 cycles
-     - pass
-     - ``a_slot_single``, ``a_slot_job``
-   * - ``gq_match``
-     - ``a_engine_room``
-     - the engine request FIFO never overflows
-     - bounded, 12 cycles
-     - pass
-     - ``a_fifo_overflow``
 
 Each proof was shown to fail with a fault applied to a copy of the RTL. An
 induction that fails on a fault ends as undecided, so each fault was also run
@@ -431,29 +397,216 @@ as a bounded check, which gives a trace from reset.
    * - ``gq_match_arb``
      - the priority pointer stays where it is
      - ``a_serve``
-   * - ``gq_match``
-     - the request one ahead does not pass its allocation to the next
-       request with the same key
+
+Match store
+~~~~~~~~~~~
+
+The match store is checked with its own harness, ``formal/gq_match_fv.sv``.
+It places ``gq_match`` as built, with its request FIFOs (8, 8 and 16
+requests), arbiter, compare pipeline, age-out logic, data RAM and outcome
+stages, and sets only the ``ENTRIES`` parameter. The proofs run at 4 entries,
+and a bounded run checks the full 64 entries. The harness drives the
+requests, the role and the reset freely under these assumptions:
+
+- Each request pairs operation and class as the specification says. Ingress
+  inserts ``SYNC_RX`` or ``DREQ_RX`` and looks up ``SYNC_RX`` or
+  ``DREQ_TX``, egress inserts ``SYNC_TX`` or ``DREQ_TX``, and the engine
+  sends templates of ``SYNC_TX`` or ``DREQ_RX``.
+- The ingress and egress paths never present a request to a full FIFO, as
+  the rate rule of the specification ensures.
+- The engine does not ask again for a slot that waits for its job, and it
+  uses slots 0 to 3.
+- Keys vary in one bit of each 32-bit compare chunk and in the class, which
+  reaches every pattern of chunk equalities, and the timestamp, correction
+  and body fields are zero.
+- The configuration is fixed except the role, with ``AGE_TICK`` and
+  ``AGE_LIMIT`` below 4, so entries age out within a few cycles.
+
+The properties are split over five runs. The ``entries`` run proves the
+entry properties with the data RAM's read data and the outcome stages left
+free, because neither can change an entry. The ``slots`` run assumes the four
+entry properties, which ``entries`` proves on the same harness. The
+``outputs`` and ``order`` runs leave the data RAM's read data, the key
+compare and the age-out logic free, because every outcome that they can
+select is allowed for the request. The ``order`` run is bounded, for the
+reason given under Limits. The ``full`` run checks the entry properties on
+the 64-entry store, as ``entries`` does at 4.
+
+Slot ownership is counted rather than tracked. The harness marks a slot as
+owned from the engine request that names it until the job that returns it,
+and in every cycle it counts the holders of each slot: a valid template
+entry (with its slot read from the data RAM, or from the RAM write in the
+stage after the decision), a word in the engine FIFO, a template in the
+issue, compare or decision stage, a job on its way through the three outcome
+stages, and the job output. An owned slot must have exactly one holder and a
+free slot none, so no slot is shared, leaked or returned twice.
+
+Order and outcome use a tracked request. The solver picks any request that
+one of the three sources presents, and the harness follows it through its
+FIFO, the issue register, the compare and decision stages and the outcome
+stages. It must leave its FIFO after the requests ahead of it and unchanged,
+be decided 3 cycles after its issue with an outcome of its own kind, and show
+that outcome on the outputs 7 cycles after its issue. An insert allocates,
+fills, replaces a duplicate, finds the store full or has no valid time. A
+template allocates, fills, replaces a template or is dropped. A lookup
+measures or is an orphan. An outcome shows as exactly one counter of its
+kind, an allocation shows nothing, and no output appears that an issue 7
+cycles earlier did not cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 38 14 22
+
+   * - Property
+     - States
+     - Task
+     - Twin in ``gq_match_chk``
+   * - ``a_unique_key``
+     - no two valid entries hold one key
+     - ``entries``
      - ``a_unique_key``
-   * - ``gq_match``
-     - the request one ahead does not remove the entry that it freed from
-       the hit vector
-     - ``a_free_valid``
-   * - ``gq_match``
-     - an allocation may take the entry allocated in the cycle before
-     - ``a_alloc_free``
-   * - ``gq_match``
-     - a duplicate template drops the newer slot instead of the older one
-     - ``a_slot_owned``
+   * - ``a_alloc_free``, ``a_free_valid``
+     - at most one entry is allocated or freed in a cycle, only a free entry
+       is allocated and only a valid one freed
+     - ``entries``
+     - same names
+   * - ``a_entry_count``
+     - the number of valid entries equals allocations minus frees since
+       reset
+     - ``entries``
+     - ``a_entry_count``
+   * - ``a_slot_holders``
+     - an owned slot has exactly one holder in the store and a free slot
+       none
+     - ``slots``
+     - ``a_slot_holders``, ``a_slot_single``
+   * - ``a_slot_job``, ``a_engine_room``
+     - every job returns an owned slot, and the engine FIFO never overflows
+     - ``slots``
+     - ``a_slot_job``, ``a_job_expected``, ``a_fifo_overflow``
+   * - ``a_token_held``, ``a_token_issue``
+     - a request leaves its FIFO in order and unchanged, and is issued in
+       the next cycle
+     - ``order``
+     - ``a_issue_order``, ``a_issue_popped``
+   * - ``a_token_decide``, ``a_token_outcome``
+     - the request is decided 3 cycles after issue with an outcome of its
+       own kind
+     - ``order``
+     - ``a_request_outcome``
+   * - ``a_token_output``
+     - the outcome reaches the outputs 7 cycles after issue as exactly one
+       counter of its kind, or as nothing for an allocation
+     - ``order``
+     - ``a_outcome_output``
+   * - ``a_output_single``, ``a_output_counted``, ``a_output_issued``
+     - an output shows exactly one counter, and only 7 cycles after an issue
+     - ``outputs``
+     - same names
+   * - ``a_internal_outcome``
+     - an age-out request ends in an age-out outcome or in nothing
+     - ``outputs``
+     - ``a_internal_outcome``
+
+Properties named ``a_layout_*`` are lemmas. They tie the FIFO pointers to
+the counts, keep every word in a FIFO legal, keep every slot in the range
+the engine uses, place the tracked request in its FIFO and carry its outcome
+through the output stages. The twins in ``gq_match_chk`` run on the 64-entry
+store with all 16 slots. They use a queue model of each FIFO and a model of
+the slot that each decision sends to a job, instead of the FIFO memories and
+the data RAM, so ``a_job_expected`` also checks that every job carries the
+slot that the specification names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 24 20 28
+
+   * - Run
+     - Entries
+     - Kind
+     - Result
+     - CPU time
+   * - ``entries``
+     - 4
+     - proof, k = 3
+     - pass
+     - 96 s
+   * - ``slots``
+     - 4
+     - proof, k = 3
+     - pass
+     - 77 s
+   * - ``outputs``
+     - 4
+     - proof, k = 3
+     - pass
+     - 20 s
+   * - ``order``
+     - 4
+     - bounded, 8 cycles
+     - pass
+     - 107 s
+   * - ``full`` (entry properties only)
+     - 64
+     - bounded, 8 cycles
+     - pass
+     - 122 s
+
+The times are the processor time of each run as ``time`` reports it. On a
+shared machine with about four runs per core, each run took 2 to 7 minutes.
+
+Each property was shown to fail with a fault applied to a copy of the RTL. The
+proofs do not pass on any of them. Where a short trace from reset exists, the
+bounded check at 4 entries gives it (the cycle is given), and otherwise the
+induction fails on the property named. In simulation the random match tests
+stop on the twin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Fault
+     - Formal run
+     - Twin in simulation
+   * - the request one ahead does not pass its allocation to the next
+       request with the same key
+     - ``a_unique_key``, cycle 7
+     - ``a_unique_key``
+   * - a lookup that hits does not clear its entry
+     - ``a_entry_count``, cycle 7
+     - ``a_entry_count`` (an age-out that does not clear its entry)
+   * - a duplicate template sends the drop job for the newer slot instead of
+       the older one
+     - ``a_slot_holders`` (induction)
+     - ``a_slot_holders``
+   * - an orphan template sends no drop job
+     - ``a_slot_holders`` (induction)
+     - ``a_slot_holders``
+   * - a lookup that misses gets no outcome
+     - ``a_token_outcome``, cycle 5
+     - ``a_request_outcome``
+   * - an entry replaced by a duplicate timestamp advances no counter
+     - ``a_output_counted`` (induction)
+     - ``a_output_counted``
+   * - the egress request is popped but not issued while the ingress waits
+     - ``a_token_issue``, cycle 4
+     - ``a_issue_order`` (while an age-out request waits)
 
 Limits
 ~~~~~~
 
-The entries and template slots of the match store are checked for 12 cycles
-from reset, and only its arbiter is proven. About six requests reach their
-decision in 12 cycles, so a full store, the age-out of long-lived entries and
-long request sequences are covered only by simulation. A proof would need a
-lemma for every stage of the store's pipeline. The ingress buffer is proven
+The match store is proven at 4 entries with the engine using 4 of its 16
+slots, and the 64-entry store is checked only for 8 cycles from reset and
+only for its entry properties, because a longer or fuller run takes more
+than 15 minutes. The proofs do not depend on the number of entries beyond the
+width of the entry index, and the slot number is carried as data. The order
+of requests through the FIFOs and pipeline (``order``) is bounded, because
+two attempts at an induction did not close within 10 minutes: with lemmas
+for every stage of the tracked request, and again with the key compare,
+age-out logic and data RAM left free. A request presented to an idle store
+shows its outcome 8 cycles later, so the bounded run covers requests that
+wait only a few cycles in their FIFO. Longer queues are covered by
+``a_issue_order`` in simulation and by the FIFO proofs of ``gq_fifo``. The ingress buffer is proven
 at 4 and 8 beats, and its logic does not depend on the depth beyond the
 pointer width. The overflow cut in ``gq_rx`` that keeps the buffer from
 overflowing is not in a formal run, and ``a_no_push_full`` checks it in
