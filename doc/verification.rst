@@ -596,19 +596,20 @@ Limits
 ~~~~~~
 
 The match store is proven at 4 entries with the engine using 4 of its 16
-slots, and the 64-entry store is checked only for 8 cycles from reset and
-only for its entry properties, because a longer or fuller run takes more
-than 15 minutes. The proofs do not depend on the number of entries beyond the
-width of the entry index, and the slot number is carried as data. The order
-of requests through the FIFOs and pipeline (``order``) is bounded, because
-two attempts at an induction did not close within 10 minutes: with lemmas
-for every stage of the tracked request, and again with the key compare,
-age-out logic and data RAM left free. A request presented to an idle store
-shows its outcome 8 cycles later, so the bounded run covers requests that
-wait only a few cycles in their FIFO. Longer queues are covered by
-``a_issue_order`` in simulation and by the FIFO proofs of ``gq_fifo``. The ingress buffer is proven
-at 4 and 8 beats, and its logic does not depend on the depth beyond the
-pointer width. The overflow cut in ``gq_rx`` that keeps the buffer from
-overflowing is not in a formal run, and ``a_no_push_full`` checks it in
-simulation. The template data of ``gq_fup`` is not checked, because its RAM
-output is left free.
+slots, and the 64-entry store is checked only for 8 cycles from reset and only
+for its entry properties, because a longer or fuller run takes more than 15
+minutes. The store's logic is the same at every size except for the width of
+the entry index, and the slot number is carried as data. The order of requests
+through the FIFOs and pipeline (``order``) is bounded, because two attempts at
+an induction did not close within 10 minutes: with lemmas for every stage of
+the tracked request, and again with the key compare, age-out logic and data
+RAM left free. In 8 cycles from reset a request can reach its decision but not
+its outputs, which it reaches 8 cycles after it is presented, so
+``a_token_output`` is checked only by its twin ``a_outcome_output`` in
+simulation. Requests that wait longer in their FIFO are covered by
+``a_issue_order`` in simulation and by the FIFO proofs of ``gq_fifo``. The
+ingress buffer is proven at 4 and 8 beats, and its logic does not depend on
+the depth beyond the pointer width. The overflow cut in ``gq_rx`` that keeps
+the buffer from overflowing is not in a formal run, and ``a_no_push_full``
+checks it in simulation. The template data of ``gq_fup`` is not checked,
+because its RAM output is left free.
