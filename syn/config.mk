@@ -21,10 +21,11 @@ export VERILOG_FILES = $(addprefix $(GQ_SYN_SRC)/,$(shell cat $(GQ_SYN_SRC)/rtl/
 export SDC_FILE = $(GQ_SYN_SRC)/syn/constraints.sdc
 
 # Reduced sizes
-# Top parameters of a block, as name value pairs, for a unit that is too large
-# to route whole (for example GQ_PARAMS_gq_match = ENTRIES 16).
+# GQ_PARAMS_<unit> holds top parameters of a block, as name value pairs, for a
+# unit that is too large to route whole. The match store block passes ENTRIES
+# on once gq_match has it, and then GQ_PARAMS_gq_match = ENTRIES 16 lays out a
+# quarter of the store.
 GQ_PARAMS_gq_match ?=
-GQ_PARAMS_gq_servo ?=
 export VERILOG_TOP_PARAMS = $(GQ_PARAMS_$(GQ_UNIT))
 
 # Front end and mapping
