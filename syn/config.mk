@@ -22,9 +22,9 @@ export SDC_FILE = $(GQ_SYN_SRC)/syn/constraints.sdc
 
 # Reduced sizes
 # GQ_PARAMS_<unit> holds top parameters of a block, as name value pairs, for a
-# unit that is too large to route whole. The match store block passes ENTRIES
-# on once gq_match has it, and then GQ_PARAMS_gq_match = ENTRIES 16 lays out a
-# quarter of the store.
+# unit that is too large to route whole. A block takes such a parameter only
+# if it declares it and passes it to its unit (for example ENTRIES 16 for a
+# match store with a quarter of its entries).
 GQ_PARAMS_gq_match ?=
 export VERILOG_TOP_PARAMS = $(GQ_PARAMS_$(GQ_UNIT))
 
