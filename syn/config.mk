@@ -21,10 +21,11 @@ export VERILOG_FILES = $(addprefix $(GQ_SYN_SRC)/,$(shell cat $(GQ_SYN_SRC)/rtl/
 export SDC_FILE = $(GQ_SYN_SRC)/syn/constraints.sdc
 
 # Reduced sizes
-# Top parameters of a block, as name value pairs, for a unit that is too large
-# to route whole (for example GQ_PARAMS_gq_match = ENTRIES 16).
+# GQ_PARAMS_<unit> holds top parameters of a block, as name value pairs, for a
+# unit that is too large to route whole. A block takes such a parameter only
+# if it declares it and passes it to its unit (for example ENTRIES 16 for a
+# match store with a quarter of its entries).
 GQ_PARAMS_gq_match ?=
-GQ_PARAMS_gq_servo ?=
 export VERILOG_TOP_PARAMS = $(GQ_PARAMS_$(GQ_UNIT))
 
 # Front end and mapping
