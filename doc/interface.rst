@@ -1712,7 +1712,8 @@ state and a read returns reset values.
      - SET_SEC_HI
      - RW
      - 0
-     - [15:0] seconds[47:32]
+     - [15:0] seconds[47:32], [19:16] epoch of a set-time without valid time
+       (see `Epochs`_)
    * - 0x084
      - SET_SEC_LO
      - RW
