@@ -59,8 +59,8 @@ module gq_match_fv
   logic      [       SOURCES-1:0] pop;
   logic      [       SOURCES-1:0] full;
   logic      [               4:0] count           [        SOURCES];
-  gq_mlink_t                      rx_word         [LINK_FIFO_DEPTH];
-  gq_mlink_t                      tx_word         [LINK_FIFO_DEPTH];
+  gq_msrc_t                       rx_word         [LINK_FIFO_DEPTH];
+  gq_msrc_t                       tx_word         [LINK_FIFO_DEPTH];
   gq_mtpl_t                       fup_word        [ FUP_FIFO_DEPTH];
   logic      [       HOLDERS-1:0] holder_valid;
   logic      [        SLOT_W-1:0] holder_slot     [        HOLDERS];
@@ -251,8 +251,7 @@ module gq_match_fv
         u_dut.u_out.req_f.slot;
     holder_valid[HOLDERS-2] = job_from_stored(u_dut.u_out.outcome_g) ||
         job_from_request(u_dut.u_out.outcome_g);
-    holder_slot[HOLDERS-2] = job_from_stored(u_dut.u_out.outcome_g) ? u_dut.u_out.stored_g.slot :
-        u_dut.u_out.req_g.slot;
+    holder_slot[HOLDERS-2] = u_dut.u_out.pick_g.slot;
     holder_valid[HOLDERS-1] = job.valid;
     holder_slot[HOLDERS-1] = job.job.slot;
   end
@@ -336,8 +335,14 @@ module gq_match_fv
   always_comb begin
     token_word = '0;
     case (track_source)
-      2'(REQ_RX): token_word = u_dut.u_arb.rx_word;
-      2'(REQ_TX): token_word = u_dut.u_arb.tx_word;
+      2'(REQ_RX): begin
+        token_word.op  = u_dut.u_arb.rx_word.op;
+        token_word.key = u_dut.u_arb.rx_word.key;
+      end
+      2'(REQ_TX): begin
+        token_word.op  = u_dut.u_arb.tx_word.op;
+        token_word.key = u_dut.u_arb.tx_word.key;
+      end
       default: begin
         token_word.op   = OP_TEMPLATE;
         token_word.key  = fup_value.key;
@@ -378,8 +383,14 @@ module gq_match_fv
   always_comb begin
     token_head = '0;
     case (token_source_q)
-      2'(REQ_RX): token_head = rx_word[token_ahead_q[LINK_PTR_W-1:0]];
-      2'(REQ_TX): token_head = tx_word[token_ahead_q[LINK_PTR_W-1:0]];
+      2'(REQ_RX): begin
+        token_head.op  = rx_word[token_ahead_q[LINK_PTR_W-1:0]].op;
+        token_head.key = rx_word[token_ahead_q[LINK_PTR_W-1:0]].key;
+      end
+      2'(REQ_TX): begin
+        token_head.op  = tx_word[token_ahead_q[LINK_PTR_W-1:0]].op;
+        token_head.key = tx_word[token_ahead_q[LINK_PTR_W-1:0]].key;
+      end
       default: begin
         token_head.op   = OP_TEMPLATE;
         token_head.key  = fup_word[token_ahead_q[FUP_PTR_W-1:0]].key;
