@@ -1,7 +1,9 @@
 // Match store layout block
 module gq_match_blk
   import gq_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = STORE_ENTRIES
+) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  gq_cfg_t               cfg,
@@ -45,7 +47,9 @@ module gq_match_blk
   assign evt_event_rec     = evt_bus.event_rec;
   assign evt_count         = evt_bus.count;
 
-  gq_match u_match (
+  gq_match #(
+      .ENTRIES(ENTRIES)
+  ) u_match (
       .clk    (clk),
       .rst_n  (rst_n),
       .cfg    (cfg_bus.unit),
