@@ -9,6 +9,10 @@ shift 3
 params=()
 blacklist=()
 while [[ $# -gt 0 && $1 == -* ]]; do
+  if [[ $# -lt 2 ]]; then
+    echo "equiv: option $1 needs a value"
+    exit 2
+  fi
   case $1 in
     -G) params+=(-G "$2") ;;
     -blacklist) blacklist+=("$2") ;;
@@ -42,8 +46,9 @@ if [[ ${#blacklist[@]} -gt 0 ]]; then
   make_options="-blacklist $list"
 fi
 
-# Match the two netlists flop by flop and prove every output and next state
-echo "equiv: proving $top ${params[*]} with ${#blacklist[@]} blacklisted names"
+# Match the two netlists flop by flop and prove every output and next state.
+# Map memories to flops first because equiv_make cannot pair RAM or FIFO arrays.
+echo "equiv: proving $top ${params[*]:-at default parameters}, ${#blacklist[@]} names blacklisted"
 yosys -q -p "
   read_slang --top $top ${params[*]} ${gold[*]}; prep -flatten -top $top; memory_map; opt_clean; rename $top gold; design -stash gold
   read_slang --top $top ${params[*]} ${gate[*]}; prep -flatten -top $top; memory_map; opt_clean; rename $top gate; design -stash gate
