@@ -21,7 +21,7 @@ run_one() {
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/formal" "$root/Makefile" "$copy/"
+  cp -r "$root/rtl" "$root/dv" "$root/sw" "$root/formal" "$root/syn" "$root/Makefile" "$copy/"
   local current matches
   current=$(sed -n "${line}p" "$copy/$file")
   if [[ $current != "$old" ]]; then
