@@ -590,6 +590,25 @@ package gq_match_unit_pkg;
       end
     endfunction
 
+    // Take the larger count of age-out requests ahead from an equal
+    // explanation. Two explanations can differ only in the silent age-out
+    // requests they assumed, and a silent request still delays the entries
+    // behind it, so keeping the smaller count reports a flush late.
+    function void absorb(gq_match_hyp other);
+      foreach (model.entries[n]) begin
+        gq_match_entry e = model.entries[n];
+        if (!other.model.entries.exists(n)) continue;
+        if (other.model.entries[n].age_ahead > e.age_ahead)
+          e.age_ahead = other.model.entries[n].age_ahead;
+        if (other.model.entries[n].flush_from == e.flush_from &&
+            other.model.entries[n].flush_ahead > e.flush_ahead)
+          e.flush_ahead = other.model.entries[n].flush_ahead;
+      end
+
+      // Keep the longer history of silent issues whole
+      if (other.silent_issues.size() > silent_issues.size()) silent_issues = other.silent_issues;
+    endfunction
+
     // Print every note of a traced issue cycle
     static bit show_notes = 1'b0;
 
@@ -1238,7 +1257,7 @@ package gq_match_unit_pkg;
       gq_outcome_t obs = clean(raw);
       gq_match_hyp next[$];
       gq_match_hyp kept[$];
-      bit seen[string];
+      int seen[string];
       int unsigned low;
 
       if (j < 1 || j == quiet_lo) return;
@@ -1264,8 +1283,15 @@ package gq_match_unit_pkg;
       low = next[0].penalty;
       foreach (next[i]) begin
         string sig = next[i].signature();
-        if (next[i].penalty > low + 2 || seen.exists(sig) || kept.size() >= MAX_PATHS) continue;
-        seen[sig] = 1'b1;
+        if (next[i].penalty > low + 2) continue;
+
+        // Fold a duplicate into the kept explanation of the same cost
+        if (seen.exists(sig)) begin
+          if (kept[seen[sig]].penalty == next[i].penalty) kept[seen[sig]].absorb(next[i]);
+          continue;
+        end
+        if (kept.size() >= MAX_PATHS) continue;
+        seen[sig] = kept.size();
         kept.push_back(next[i]);
       end
       hyps = kept;
