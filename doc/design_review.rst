@@ -6,9 +6,10 @@ the requirements and the plan. They worked concrete cases through the plan
 and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
-cover it. R3-1 and R3-2 were found after the RTL was written, R3-1 by a
-review of the landed design and R3-2 in simulation of the servo. For both,
-the specification, the reference model and the RTL were changed together.
+cover it. R3-1 to R3-3 were found after the RTL was written, R3-1 by a
+review of the landed design and R3-2 and R3-3 in simulation. For each, the
+specification and the reference model were changed together, and the RTL
+where it was at fault.
 Every test named here runs in ``make test``, and the synthesis run
 is ``make synth``.
 
@@ -167,3 +168,14 @@ is ``make synth``.
        delay measured at the corrected frequency, makes the one step.
      - ``servo_acquire_62ms_pos``, ``servo_acquire_62ms_neg``,
        ``servo_acquire_1s_pos``, ``servo_acquire_1s_neg``
+   * - R3-3
+     - The role changes to slave in cycle r. A fill in r + 1 frees a
+       ``SYNC_TX`` entry, and a template allocates it again in r + 2. The
+       flush chosen for that entry is issued in r + 3 and does nothing, so
+       the first flush outcome comes after r + 9.
+     - low
+     - The specification says that such a flush request does nothing, takes
+       its issue slot and counts as an age-out request ahead of every waiting
+       entry. The match store already behaved so, and the unit testbench
+       counts it.
+     - ``match_rand_roles`` (seed 107), ``match_role_flush``

@@ -938,8 +938,12 @@ whether it was written before or after the role changed. After a change of
 other request waits, and the others follow as age-out outcomes do. An
 age-out or flush request issued in cycle i does nothing when the role changes
 in any cycle from i - 1 to i + 3, because its entry was chosen under the role
-of cycle i - 2. The flush of an entry allocated by a request issued in cycle i
-appears no earlier than cycle i + 13.
+of cycle i - 2. A flush request also does nothing when one of the six
+requests issued just before it freed its entry, even when the entry was
+allocated again in between. It still takes its issue slot and counts as an
+age-out request issued ahead of every waiting entry, so the first outcome then
+comes later than r + 9. The flush of an entry allocated by a request issued in
+cycle i appears no earlier than cycle i + 13.
 
 When no other request waits, the age-out logic issues a request in every
 cycle, each for a different entry. The flushes of n entries that a role
