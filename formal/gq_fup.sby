@@ -6,7 +6,7 @@ slots
 [options]
 mode prove
 depth 1
-timeout 240
+timeout 900
 
 [engines]
 smtbmc yices

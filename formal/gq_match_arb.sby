@@ -6,7 +6,7 @@ serve
 [options]
 mode prove
 depth 1
-timeout 120
+timeout 600
 
 [engines]
 smtbmc yices

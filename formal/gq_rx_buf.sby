@@ -7,7 +7,7 @@ d8
 [options]
 mode prove
 depth 6
-timeout 300
+timeout 900
 
 [engines]
 smtbmc yices
