@@ -947,6 +947,61 @@ package gq_frame_tests;
     q.env.finish(1);
   endtask
 
+  // Frame limit of the rx buffer, reached with frames cut to one beat
+  task automatic t_rx_frame_limit(gq_frame_seq q);
+    gq_rx_buffer_model rxb = q.env.model.rxb;
+    bit pacing = 1;
+    q.bring_up(ROLE_MASTER, 0, 1);
+
+    // fill the buffer with long frames behind a stall
+    q.env.rx_ready_pct = 0;
+    for (int i = 0; i < 8; i++) q.send_rx(q.non_ptp(urange(290, 320), "long frame in the stall"));
+    q.wait_rx_idle();
+    while (rxb.pending.size() != 0) q.env.wait_cycles(1);
+    gq_report::info($sformatf("stall filled the buffer: %0d beats, %0d frame ends",
+                              rxb.buffer.size(), rxb.ends_held()));
+
+    // Drain one cycle in four while minimum frames arrive every five cycles. Most arrivals then
+    // meet 63 held beats and are cut to one beat, which fills the 32 sideband entries first.
+    fork
+      while (pacing) begin
+        q.env.rx_ready_pct = (q.env.cycle % 4 == 0) ? 100 : 0;
+        q.env.wait_cycles(1);
+      end
+    join_none
+    q.env.rxd.ifg_min = 3;
+    q.env.rxd.ifg_max = 3;
+    for (int i = 0; i < 120; i++) begin
+      if (i % 8 == 5)
+        q.send_rx(q.frame(
+                  q.spec(q.stacks[0], MSG_DELAY_REQ, 16'(i), PEER_PORT), "Delay_Req at the limit"));
+      else q.send_rx(q.non_ptp(urange(60, 64), "minimum frame"));
+    end
+    q.wait_rx_idle();
+    gq_report::info($sformatf(
+                    "paced phase sent: %0d cycles at 32 frame ends, %0d frames dropped at the limit",
+                    rxb.frames_full_cycles,
+                    rxb.frame_drops
+                    ));
+
+    // release rx_out and settle
+    pacing = 0;
+    q.env.wait_cycles(2);
+    q.env.rx_ready_pct = 100;
+    q.env.rxd.ifg_min = 0;
+    q.env.rxd.ifg_max = 0;
+    gq_report::check(rxb.frames_full_cycles > 0, $sformatf(
+                     "buffer held 32 frame ends in %0d cycles", rxb.frames_full_cycles));
+    gq_report::check(rxb.frame_drops_short > 0, $sformatf(
+                     "%0d frames dropped by the frame limit below 63 held beats, lowest %0d",
+                     rxb.frame_drops_short,
+                     rxb.frame_drop_min_held
+                     ));
+    q.env.set_ctrl(ROLE_PASSIVE, 0, 1);
+    q.env.expect_min[CNT_RX_OVERFLOW] = rxb.frame_drops;
+    q.env.finish(1);
+  endtask
+
   // MAC error frames, switch aborts, aborted template and aborted Sync
   task automatic t_errors(gq_frame_seq q);
     gq_frame f;
@@ -1765,6 +1820,7 @@ package gq_frame_tests;
       "frm_b2b_l2": t_b2b_l2(q);
       "frm_tx_gaps": t_tx_gaps(q);
       "frm_rx_overflow": t_rx_overflow(q);
+      "frm_rx_frame_limit": t_rx_frame_limit(q);
       "frm_errors": t_errors(q);
       "frm_invalid_time": t_invalid_time(q);
       "frm_ts_req": t_ts_req(q);

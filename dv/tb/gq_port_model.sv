@@ -121,6 +121,7 @@ package gq_port_model_pkg;
   endclass
 
   localparam int unsigned RX_BUF_BEATS = 64;
+  localparam int unsigned RX_BUF_FRAMES = 32;
 
   // Ingress buffer, cycle by cycle
   class gq_rx_buffer_model;
@@ -129,6 +130,12 @@ package gq_port_model_pkg;
     bit dropping = 0;
     bit first_mark = 1;
     int unsigned overflows = 0;
+
+    // frame limit statistics
+    int unsigned frames_full_cycles = 0;
+    int unsigned frame_drops = 0;
+    int unsigned frame_drops_short = 0;
+    int unsigned frame_drop_min_held = RX_BUF_BEATS;
 
     function void reset();
       pending.delete();
@@ -159,10 +166,18 @@ package gq_port_model_pkg;
       return u;
     endfunction
 
+    function int unsigned ends_held();
+      int unsigned ends = 0;
+      foreach (buffer[i]) if (buffer[i].last) ends++;
+      return ends;
+    endfunction
+
     // Move the beat due in this cycle into the buffer
     function void enter(longint cycle);
       int unsigned held = buffer.size();
+      int unsigned ends = ends_held();
       gq_rx_beat   b;
+      if (ends >= RX_BUF_FRAMES) frames_full_cycles++;
       if (pending.size() == 0 || pending[0].enter != cycle) return;
       b = pending.pop_front();
       if (b.first) dropping = 0;
@@ -175,6 +190,17 @@ package gq_port_model_pkg;
         dropping = !b.last;
         return;
       end
+
+      // discard at the frame limit
+      if (b.first && ends >= RX_BUF_FRAMES) begin
+        overflows++;
+        frame_drops++;
+        if (held < RX_BUF_BEATS - 1) frame_drops_short++;
+        if (held < frame_drop_min_held) frame_drop_min_held = held;
+        dropping = !b.last;
+        return;
+      end
+
       if (held >= RX_BUF_BEATS - 1) begin
         overflows++;
         b.cut = 1;
