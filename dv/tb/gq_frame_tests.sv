@@ -958,8 +958,9 @@ package gq_frame_tests;
     for (int i = 0; i < 8; i++) q.send_rx(q.non_ptp(urange(290, 320), "long frame in the stall"));
     q.wait_rx_idle();
     while (rxb.pending.size() != 0) q.env.wait_cycles(1);
-    gq_report::info($sformatf("stall filled the buffer: %0d beats, %0d frame ends",
-                              rxb.buffer.size(), rxb.ends_held()));
+    gq_report::info(
+        $sformatf(
+        "stall filled the buffer: %0d beats, %0d frame ends", rxb.buffer.size(), rxb.ends_held()));
 
     // Drain one cycle in four while minimum frames arrive every five cycles. Most arrivals then
     // meet 63 held beats and are cut to one beat, which fills the 32 sideband entries first.
@@ -983,13 +984,18 @@ package gq_frame_tests;
                     rxb.frames_full_cycles,
                     rxb.frame_drops
                     ));
+    gq_report::info($sformatf(
+                    "%0d of those drops below 63 held beats, lowest %0d held",
+                    rxb.frame_drops_short,
+                    rxb.frame_drop_min_held
+                    ));
 
     // release rx_out and settle
     pacing = 0;
     q.env.wait_cycles(2);
     q.env.rx_ready_pct = 100;
-    q.env.rxd.ifg_min = 0;
-    q.env.rxd.ifg_max = 0;
+    q.env.rxd.ifg_min  = 0;
+    q.env.rxd.ifg_max  = 0;
     gq_report::check(rxb.frames_full_cycles > 0, $sformatf(
                      "buffer held 32 frame ends in %0d cycles", rxb.frames_full_cycles));
     gq_report::check(rxb.frame_drops_short > 0, $sformatf(
