@@ -6,8 +6,8 @@ the requirements and the plan. They worked concrete cases through the plan
 and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
-cover it. R3-1 to R3-3 were found after the RTL was written, R3-1 by a
-review of the landed design and R3-2 and R3-3 in simulation. For each, the
+cover it. R3-1 to R3-4 were found after the RTL was written, R3-1 by a
+review of the landed design and the others during the design work. For each, the
 specification and the reference model were changed together, and the RTL
 where it was at fault.
 Every test named here runs in ``make test``, and the synthesis run
@@ -179,3 +179,14 @@ is ``make synth``.
        entry. The match store already behaved so, and the unit testbench
        counts it.
      - ``match_rand_roles`` (seed 107), ``match_role_flush``
+   * - R3-4
+     - The rx output buffer keeps the last-beat sideband of each held frame
+       in a frame FIFO beside the beat RAM. With ``rx_out_tready`` high one
+       cycle in four and a minimum-size frame every four cycles, every new
+       frame is cut at its first beat, and after 64 pops the buffer holds 64
+       one-beat frames, so the FIFO would need 64 entries.
+     - medium
+     - The FIFO has 32 entries. A frame whose first beat enters while the
+       last beats of 32 frames are held is discarded whole and counted, as
+       at the beat limit.
+     - ``frm_rx_frame_limit``, ``frm_rx_overflow``
