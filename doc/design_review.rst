@@ -7,11 +7,10 @@ and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
 cover it. R3-1 to R3-4 were found after the RTL was written, R3-1 by a
-review of the landed design and the others during the design work. For each, the
-specification and the reference model were changed together, and the RTL
-where it was at fault.
-Every test named here runs in ``make test``, and the synthesis run
-is ``make synth``.
+review of the landed design and the others during the design work. For each,
+the specification and the reference model were changed together, and the RTL
+where it was at fault. Every test named here runs in ``make test``, and the
+synthesis run is ``make synth``.
 
 .. list-table::
    :header-rows: 1
