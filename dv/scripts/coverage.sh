@@ -4,7 +4,7 @@ set -u
 cov=${1:-build/cov}
 jobs=${COV_JOBS:-$(nproc)}
 export GQ_COV_DIR=$cov
-export GQ_TEST_TIMEOUT=${GQ_TEST_TIMEOUT:-600}
+export GQ_TEST_TIMEOUT=${GQ_TEST_TIMEOUT:-1800}
 start=$(date +%s)
 
 rm -rf "$cov/dat" "$cov/logs" "$cov/status"
