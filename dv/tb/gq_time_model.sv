@@ -128,6 +128,7 @@ package gq_time_model;
     bit                 dvalid;
     bit                 dsm_valid;
     bit                 t2_valid;
+    bit                 yvalid;
     int unsigned        accepted;
     int unsigned        discarded;
 
@@ -138,6 +139,7 @@ package gq_time_model;
       dvalid = 1'b0;
       dsm_valid = 1'b0;
       t2_valid = 1'b0;
+      yvalid = 1'b0;
       accepted = 0;
       discarded = 0;
     endfunction
@@ -165,23 +167,33 @@ package gq_time_model;
 
     // A Sync measurement below the step threshold and inside the gate anchors or is accepted
     function void sync(logic [EPOCH_W-1:0] meas_epoch, logic [EPOCH_W-1:0] local_epoch);
+      bit anchor;
       if (!start(meas_epoch, local_epoch)) return;
       if (!dsm_valid && !dvalid) begin
         discarded++;
         return;
       end
+      anchor = !init;
       init = 1'b1;
       dvalid = 1'b1;
       t2_valid = 1'b1;
       accepted++;
+
+      // Restart without the path delay after the first frequency estimate
+      if (!yvalid && !anchor) begin
+        yvalid = 1'b1;
+        init = 1'b0;
+        dvalid = 1'b0;
+        dsm_valid = 1'b0;
+      end
     endfunction
 
     function logic [31:0] state14_mask();
-      return 32'h0000_0F1F;
+      return 32'h0000_0F3F;
     endfunction
 
     function logic [31:0] state14();
-      return {20'h0, elast, 3'b000, expect_step, t2_valid, dsm_valid, dvalid, init};
+      return {20'h0, elast, 2'b00, yvalid, expect_step, t2_valid, dsm_valid, dvalid, init};
     endfunction
   endclass
 
