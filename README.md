@@ -42,7 +42,8 @@ are in `doc/design_review.rst`.
 - 80-bit time of day (48-bit seconds, 30-bit nanoseconds) with a 32-bit
   fractional-nanosecond extension and 8 guard bits, rebuilt in every instance
   from a chip time bus with a fixed loop latency, periodic loads, flywheel on
-  the disciplined frequency, and continuous driver handover.
+  the disciplined frequency, and continuous driver handover. Every set-time
+  and step gives every instance a new step epoch.
 - Phase step with exact nanosecond wrap, slew over 2^SLEW_SHIFT cycles,
   software increment, 1PPS out with width and signed offset, 1PPS in with
   timestamp.
@@ -57,9 +58,15 @@ are in `doc/design_review.rst`.
   change, and one counter per Sync outcome.
 - Follow_Up and Delay_Resp filled from 16 software templates.
 - Fixed-point two-state Kalman servo (phase and fractional frequency) on one
-  pipelined 36 x 36 multiplier, with outlier gating and step epochs.
+  pipelined 36 x 36 multiplier, with outlier gating, step epochs, and an
+  acquisition that measures the frequency before its one step.
 - APB4 registers, a 64-record event queue, 41 statistics counters, a level
   interrupt, and a C register header (`sw/include/gq_ptp_regs.h`).
+- Class-based constrained-random testbench. Frame, template, Delay_Req, gap
+  and ready-pattern descriptions are `rand` classes with weights on header
+  stacks, VLAN tags, IHL, sequenceId at the wrap, correctionField at both
+  saturation limits and body timestamps at a nanosecond rollover. The random
+  tests print what they drew and fail when a weighted corner is never drawn.
 
 ## Layout
 
@@ -71,7 +78,7 @@ are in `doc/design_review.rst`.
 | `dv/mutants/` | mutant table and scripts |
 | `dv/gl/` | gate-level bench for the synthesized netlist |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | synthesis configuration, constraints, timing script and RAM macro models |
+| `syn/` | synthesis and layout configuration, constraints, timing and layout checks, RAM macro models, and the flat-port unit blocks in `blocks/` |
 | `sw/` | register header and its test |
 | `doc/` | specification, design review and verification notes |
 
@@ -85,57 +92,113 @@ packages and runs:
 make lint test elab mutants coverage formal
 ```
 
+Builds, tests, mutants and proofs size their parallel jobs from `nproc`
+(`JOBS`, `FORMAL_JOBS` and `GQ_MUTANT_JOBS` override it).
+
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers. Waivers with reasons are in `rtl/lint/waivers.vlt`. |
 | `make test` | Builds the harnesses and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv` for the enabled units (see `dv/mutants/README.rst`). |
+| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`, a copy per row, and proves the rows listed as equivalent (see `dv/mutants/README.rst`). |
 | `make coverage` | Rebuilds the harnesses with coverage, runs every test and fails below 90% of RTL lines or branches or on a missed cover point (see `doc/verification.rst`). |
 | `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue, the template slots and the match store (see `doc/verification.rst`). |
-| `make synth` | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners (not in CI). |
+| `make synth` | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners, of the whole core and of each unit alone (not in CI). |
+| `make pnr` | The stock OpenROAD flow on each unit through its block in `syn/blocks/` (`UNIT=gq_fup` for one), checked by `syn/check_pnr.py` for routed nets, router DRC and setup and hold slack at WC and BC (not in CI). |
 | `make synth-gl` | The synthesized netlist in Icarus from unknown state, with one short test (not in CI). |
+
+## Place and route
+
+The whole core synthesizes to about 282,000 cells, more than one machine can
+route, so `make pnr` lays out each unit alone. Every unit has a thin block in
+`syn/blocks/` (for example `gq_fup_blk`) that instantiates the unit's
+interfaces and brings every interface signal out as a port. The top and every
+block share one configuration (`syn/config.mk`) and one constraint file
+(`syn/constraints.sdc`), with the 600 MHz clock and the same port budgets on
+every port.
+
+The check fails unless every signal net is routed, the detailed router
+reports no DRC violation, and setup and hold slack are not negative at WC and
+BC. A missing or unreadable report also fails it. A unit that is too large to
+route whole is laid out at a reduced size by setting `GQ_PARAMS_<unit>` in
+`syn/config.mk` (for example `ENTRIES 16` for the match store). Each layout
+uses up to four cores, set by `GQ_MAX_CORES`.
+
+| Unit | Size | Cells | Area | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Run time, peak memory | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gq_fup | full | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
+
+The other six units have not been laid out yet. The gq_fup layout was made
+before this version's area and epoch changes, which left the gq_fup RTL as it
+was.
 
 ## Measured results
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Timestamp error against the continuous-time PHY model, 100,000 frames each way | < 50 ps peak | ingress 0.013 ps, egress 0.017 ps (`acc_nominal`); 0.009 ps and 0.030 ps with the increment 61 ppm off (`acc_offset`) | `make test` |
-| Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.183 ns (+100 ppm, 1 s off), 0.131 ns (+100 ppm, 10 us off), 0.052 ns (-100 ppm, 1 s off), 0.185 ns (-100 ppm, 10 us off) | `make test` (`lock_*`) |
-| Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000015 ns and 0.000204 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
+| Timestamp error against the continuous-time PHY model, 100,000 frames each way | < 50 ps peak | ingress 0.013 ps, egress 0.018 ps (`acc_nominal`); 0.009 ps and 0.030 ps with the increment 61 ppm off (`acc_offset`) | `make test` |
+| Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.037 ns (+100 ppm, 1 s off), 0.030 ns (+100 ppm, 10 us off), 0.036 ns (-100 ppm, 1 s off), 0.016 ns (-100 ppm, 10 us off) | `make test` (`lock_*`) |
+| Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000013 ns and 0.000034 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
+| Servo acquisition from reset, +-100 ppm and 1 s off, 20 us, 62.5 ms and 1 s Syncs | at most one step, locked from the fifth Sync (specification) | one step, no rejected sample, locked from Sync 5 in every case, 0.20 to 0.59 ns peak after lock | `make test` (`servo_acquire_*`) |
 | RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines, 99.6% of branches, 141 of 141 cover points | `make coverage` |
 | Planted test bugs | every enabled row killed, proved equivalent or waived | 15 killed, 3 proved equivalent, 2 waived (tod, regs, rx, parser, tx, fup) | `make mutants` |
-| Cells and area after synthesis | none given | 281,878 cells, 45,424 um², 18 RAM macros | `make synth` |
-| Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 145 ps (servo), every unit path group positive | `make synth` |
-| Synthesized netlist from unknown state in Icarus | controls known after reset, one test passes | passes | `make synth-gl` |
+| Cells and area after synthesis, before the area changes of this version | none given | 281,929 cells, 45,434 um², 18 RAM macros | `make synth` |
+| Worst setup slack at 600 MHz, slow corner, before placement, before the area changes | >= 0 | 240 ps (servo), every unit path group positive | `make synth` |
+| Synthesized netlist from unknown state in Icarus, before the area changes | controls known after reset, one test passes | passes | `make synth-gl` |
+
+The per-unit table of `make synth` was taken before the area changes of this
+version. Each unit is synthesized alone through its block.
+
+| Unit | Cells | Flops | Area | RAM macros |
+| --- | --- | --- | --- | --- |
+| gq_fup | 19,869 | 3,725 | 3,840 um² | 4 |
+| gq_servo | 44,962 | 5,588 | 5,793 um² | 0 |
+| gq_tod | 17,985 | 4,530 | 2,949 um² | 0 |
+| gq_rx | 19,049 | 4,793 | 4,700 um² | 7 |
+| gq_tx | 54,781 | 12,536 | 8,380 um² | 0 |
+| gq_match | 99,754 | 18,650 | 15,094 um² | 3 |
+| gq_regs | 51,245 | 8,902 | 7,927 um² | 4 |
 
 ## Known issues
 
 Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
-them, reports them as known, and does not fail on them.
+them, reports them as known, and does not fail on them. The list is empty in
+this version.
 
-- `match_role_change` and `match_rand_roles`: when the role changes while
-  flushes are streaming out, the match store issues a flush one cycle earlier
-  than the specification allows (outcome at r + 8 instead of r + 9).
-- Mutants: all 30 rows are drawn, and 20 of them (tod, regs, rx, parser, tx,
-  fup) run in `make mutants`. The match store rows (M23 to M27) are left out
-  because two match tests fail. Of them M24 survives every passing test and
-  M26 looks unobservable at the ports. The servo rows (M28 to M30) are left
-  out in this version because M28, the negative clamp of a 64-bit
-  saturation, survives: no servo test drives a difference far enough to
-  reach that clamp. M29 and M30 are killed by `servo_random`. M03 and M04 are
-  waived with their reasons in `dv/mutants/waived.txt`, and M14, M18 and M19
-  are proved equivalent by `dv/mutants/equiv.sh`.
-- Formal: the match store is checked only to a depth of 12 cycles, because
-  its proofs did not close, and the rx buffer proof does not cover the
-  overflow cut. Every other property is proved by k-induction.
-- The whole design synthesizes to about 282,000 cells, of which about a third
-  are flop FIFOs that carry whole request and event records. The rx output
-  buffer uses seven RAM macros instead of five, because it stores the
-  last-beat sideband with every beat.
-- Timing is from synthesis without placement, and `make pnr` does not exist
-  yet. Hold at the fast corner is 1 to 2 ps short on the RAM macros' write
-  data pins until placement repairs it.
-- A set-time on an instance whose local time is invalid starts its epoch at 1,
-  which can equal the epoch that the other instances already hold, so a servo
-  on another port would not see that time change as a new epoch.
+- Release: this version is not a release. Only gq_fup has been laid out, and
+  `make synth` and `make synth-gl` were not run again after the area changes
+  below, so the synthesis figures above describe the design before them.
+- Area: the request and record storage was narrowed to the fields its
+  readers use. The egress path, the event queue's source buffers, the time
+  counter's master path and the match store pipeline were narrowed, and the rx
+  output buffer moved its frame sideband into a 32-entry frame FIFO, so its
+  beat RAM fits five RAM macros instead of seven. The rx frame FIFO holds
+  about 3,000 flop bits, more than the two macros it replaces, and the match
+  store's CAM keys and request FIFOs, the largest flop storage left, are
+  unchanged in size. The figures of these changes have not been measured
+  with `make synth`.
+- Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
+  (about 100,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
+  before the area changes) need reduced sizes or more memory than the 24 GB
+  of the machine here, and gq_tx and gq_regs have no size parameter yet.
+- Set-time epoch: after a reset of the driver, software must copy
+  `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
+  before the set-time that restarts the bus. Without that copy, the change of
+  time can keep the old epoch. No bus field can carry the chip epoch to an
+  instance while no instance drives (see the design review, R3-1).
+- Servo acquisition assumes a Delay exchange between every two Syncs. With a
+  Delay every N Syncs, up to N - 1 Syncs after the first frequency estimate
+  are discarded before the one step. A start offset of about 1 s or more can
+  add a forced step when the seconds of a Sync are two apart.
+- Formal: the match store's entry, slot and output properties are proved by
+  k-induction at 4 entries, with the engine using 4 of its 16 slots. The
+  order of requests through its FIFOs and pipeline is checked only for 8
+  cycles from reset, because two attempts at an induction did not close, and
+  the 64-entry store only for 8 cycles and only for its entry properties.
+  Every other property is proved by k-induction. The M26 equivalence proof
+  runs on the match block at 4 entries.
+- The egress path stores `tkeep` as a last-byte index, so `tx_in` must keep
+  the `tkeep` rule of the specification (all ones except on the last beat,
+  contiguous from bit 0 there). `gq_tx_chk` checks it.
+- The accuracy tests (`acc_*`) draw every burst with `randomize()` and take
+  several minutes each, far longer than before.
