@@ -142,8 +142,9 @@ FORMAL_SBY = $(filter formal/gq_match.sby,$(wildcard formal/*.sby)) \
 
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	@for f in $(FORMAL_SBY); do for t in $$(sby --dumptasks $$f); do \
-	  echo "$$(basename $$f .sby) $$t"; done; done > $(FORMAL_DIR)/runs.txt
+	@for f in $(FORMAL_SBY); do tasks=$$(sby --dumptasks $$f); \
+	  test -n "$$tasks" || { echo "formal: $$f names no task" >&2; exit 1; }; \
+	  for t in $$tasks; do echo "$$(basename $$f .sby) $$t"; done; done > $(FORMAL_DIR)/runs.txt
 	@echo "formal: $$(wc -l < $(FORMAL_DIR)/runs.txt) runs, $(FORMAL_JOBS) at a time, in $(FORMAL_DIR)"
 	@xargs -P $(FORMAL_JOBS) -L 1 bash -c 'start=$$SECONDS; \
 	  sby -f -d $(FORMAL_DIR)/$$0_$$1 formal/$$0.sby $$1 > $(FORMAL_DIR)/$$0_$$1.txt 2>&1; \

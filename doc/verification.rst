@@ -239,8 +239,9 @@ every ``.sby`` file is one run, ``FORMAL_JOBS`` runs (the number of cores by
 default) go at a time, and the work folders are placed in ``build/formal``. The target prints one line per run and then
 ``N passed, N failed``. It fails when a run ends in anything but a pass, so a
 counterexample, an induction that does not close, a time-out and a missing
-tool all count as failures. The whole target takes one and a half minutes on
-four idle cores and about two and a half minutes on a loaded machine.
+tool all count as failures. A ``.sby`` file that names no task fails the
+target too. The whole target took about two and a half minutes on eight cores,
+with the template slot proof of ``gq_fup`` the longest run.
 
 A harness instantiates one block as it is built, drives its inputs freely
 under the assumptions listed below, and starts in reset. Its properties are

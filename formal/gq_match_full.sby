@@ -1,5 +1,8 @@
 # Match store entries, bounded at full size
 
+[tasks]
+full
+
 [options]
 mode bmc
 depth 8

@@ -1,5 +1,8 @@
 # Match store request order, bounded at a reduced size
 
+[tasks]
+order
+
 [options]
 mode bmc
 depth 8
