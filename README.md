@@ -203,5 +203,6 @@ this version.
   contiguous from bit 0 there). `gq_tx_chk` checks it.
 - The accuracy tests (`acc_*`) draw every burst with `randomize()` and take
   several minutes each, far longer than before. The whole check command took
-  56 minutes on eight cores here, of which `make mutants` took 17 and
-  `make coverage` 19, and it has not been timed on two cores.
+  56 minutes on eight cores here, of which `make mutants` and
+  `make coverage` took about 18 minutes each, and it has not been timed on
+  two cores.
