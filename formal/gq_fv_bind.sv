@@ -73,3 +73,16 @@ bind gq_match_arb gq_match_arb_fv_chk u_fv_chk (
     .age_grant (age_grant),
     .cmd_valid (cmd_b.valid)
 );
+
+bind gq_ram_1r1w gq_ram_1r1w_fv_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fv_chk (
+    .clk    (clk),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .rd_data(rd_data)
+);

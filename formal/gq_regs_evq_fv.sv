@@ -72,6 +72,10 @@ module gq_regs_evq_fv
   logic      [  COUNT_W-1:0] track_qpos_q;
   logic                      track_move;
   logic      [   ADDR_W-1:0] track_addr;
+  logic      [   ADDR_W-1:0] track_word;
+  logic                      word_bit_q;
+  logic                      word_read_q;
+  logic                      word_read_bit_q;
 
   // Property terms
   logic                      wait_ok;
@@ -81,7 +85,7 @@ module gq_regs_evq_fv
   logic                      held_ok;
   logic      [SRC_DEPTH-1:0] src_word_ok    [SOURCES];
   logic                      src_layout_ok;
-  logic      [    DEPTH-1:0] ram_word_ok;
+  logic                      queue_layout_ok;
   logic                      head_layout_ok;
 
   gq_regs_evq #(
@@ -109,11 +113,32 @@ module gq_regs_evq_fv
     if (pop_past_q) assume (!pop);
   end
 
-  // Pick the tracked source and record bit once, as registers without reset that never change.
-  // A proof for one free bit position covers every bit of the record.
+  // Pick the tracked source, record bit and RAM word once, as registers without reset that
+  // never change. A proof for one free bit position covers every bit of the record.
   always_ff @(posedge clk) begin
-    track_src <= track_src;
-    track_bit <= track_bit;
+    track_src  <= track_src;
+    track_bit  <= track_bit;
+    track_word <= track_word;
+  end
+
+  // Write the tracked record to the picked word. Every record can be tracked this way, since the
+  // word is picked freely.
+  always_comb begin
+    if (rst_n && track_move && write_act) assume (u_dut.wr_ptr == track_word);
+  end
+
+  // Model the tracked bit of the picked word in place of the RAM, whose read data is cut. The
+  // RAM proof (gq_ram_1r1w_fv) shows that a read returns this bit as it was before the read.
+  always_ff @(posedge clk) begin
+    if (u_dut.u_ram.wr_en && u_dut.u_ram.wr_addr == track_word) begin
+      word_bit_q <= u_dut.u_ram.wr_data[track_bit];
+    end
+    word_read_q     <= u_dut.u_ram.rd_en && u_dut.u_ram.rd_addr == track_word;
+    word_read_bit_q <= word_bit_q;
+  end
+
+  always_comb begin
+    if (word_read_q) assume (u_dut.u_ram.rd_data[track_bit] == word_read_bit_q);
   end
 
   always_comb begin
@@ -271,10 +296,8 @@ module gq_regs_evq_fv
 
   assign track_addr = u_dut.rd_ptr + ADDR_W'(track_qpos_q);
 
-  for (genvar a = 0; a < DEPTH; a++) begin : g_ram_words
-    assign ram_word_ok[a] = !(track_q == TRACK_QUEUE && track_addr == ADDR_W'(a)) ||
-        u_dut.u_ram.g_flops.mem[a][track_bit] == track_data_q;
-  end
+  assign queue_layout_ok = track_q != TRACK_QUEUE ||
+      (track_addr == track_word && word_bit_q == track_data_q);
 
   assign head_layout_ok = !(track_q == TRACK_QUEUE && track_qpos_q == '0) ||
       (u_dut.load_pending ? u_dut.ram_rd_data[track_bit] : u_dut.head_q[track_bit]) ==
@@ -327,11 +350,11 @@ module gq_regs_evq_fv
 
   if (CHECK_ALL || LAYER == 2) begin : g_queue
     always_comb begin
-      if (rst_n) a_layout_queue : assert (ram_word_ok == '1);
+      if (rst_n) a_layout_queue : assert (queue_layout_ok);
     end
   end else if (LAYER > 2) begin : g_queue_lemma
     always_comb begin
-      if (rst_n) assume (ram_word_ok == '1);
+      if (rst_n) assume (queue_layout_ok);
     end
   end
 
