@@ -132,11 +132,13 @@ coverage:
 	COV_JOBS=$(JOBS) bash dv/scripts/coverage.sh $(COV_BUILD)
 
 # Prove the formal properties with SymbiYosys, each task of each formal/*.sby as one run.
-# The match store runs start first because they take longest.
+# The match store runs start first because they take longest. Each run prints its kind, its
+# result, its wall time and the processor time that SymbiYosys reports for it.
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_JOBS ?= $(JOBS)
-FORMAL_SBY = $(filter formal/gq_match.sby,$(wildcard formal/*.sby)) \
-  $(filter-out formal/gq_match.sby,$(wildcard formal/*.sby))
+FORMAL_FIRST = formal/gq_match.sby formal/gq_match_full.sby formal/gq_match_order.sby
+FORMAL_SBY = $(filter $(FORMAL_FIRST),$(wildcard formal/*.sby)) \
+  $(filter-out $(FORMAL_FIRST),$(wildcard formal/*.sby))
 
 .PHONY: formal
 
@@ -146,11 +148,13 @@ formal:
 	  test -n "$$tasks" || { echo "formal: $$f names no task" >&2; exit 1; }; \
 	  for t in $$tasks; do echo "$$(basename $$f .sby) $$t"; done; done > $(FORMAL_DIR)/runs.txt
 	@echo "formal: $$(wc -l < $(FORMAL_DIR)/runs.txt) runs, $(FORMAL_JOBS) at a time, in $(FORMAL_DIR)"
-	@xargs -P $(FORMAL_JOBS) -L 1 bash -c 'start=$$SECONDS; \
-	  sby -f -d $(FORMAL_DIR)/$$0_$$1 formal/$$0.sby $$1 > $(FORMAL_DIR)/$$0_$$1.txt 2>&1; \
-	  kind="$$(sed -n "s/^mode //p" formal/$$0.sby) depth $$(sed -n "s/^depth //p" formal/$$0.sby)"; \
-	  result=$$(cut -d " " -f 1 $(FORMAL_DIR)/$$0_$$1/status 2>/dev/null || echo ERROR); \
-	  echo "formal: $$0 $$1 ($$kind) $$result in $$((SECONDS - start)) s"' < $(FORMAL_DIR)/runs.txt
+	@xargs -P $(FORMAL_JOBS) -L 1 bash -c 'start=$$SECONDS; dir=$(FORMAL_DIR)/$$0_$$1; \
+	  sby -f -d $$dir formal/$$0.sby $$1 > $$dir.txt 2>&1; \
+	  kind="$$(sed -n "s/^mode //p" $$dir/config.sby 2>/dev/null) depth $$(sed -n "s/^depth //p" $$dir/config.sby 2>/dev/null)"; \
+	  cpu=$$(sed -n "s/.*Elapsed process time.*(\([0-9]*\)).*/\1/p" $$dir.txt); \
+	  result=$$(cut -d " " -f 1 $$dir/status 2>/dev/null || echo ERROR); \
+	  echo "formal: $$0 $$1 ($$kind) $$result in $$((SECONDS - start)) s, $${cpu:-?} s processor"' \
+	  < $(FORMAL_DIR)/runs.txt
 	@pass=0; fail=0; while read -r name task; do \
 	  if grep -q "^PASS" $(FORMAL_DIR)/$${name}_$$task/status 2>/dev/null; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); echo "formal: $$name $$task did not pass, see $(FORMAL_DIR)/$${name}_$$task.txt"; fi; \

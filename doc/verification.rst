@@ -240,8 +240,9 @@ default) go at a time, and the work folders are placed in ``build/formal``. The 
 ``N passed, N failed``. It fails when a run ends in anything but a pass, so a
 counterexample, an induction that does not close, a time-out and a missing
 tool all count as failures. A ``.sby`` file that names no task fails the
-target too. The whole target took about two and a half minutes on eight cores,
-with the template slot proof of ``gq_fup`` the longest run.
+target too. The line of each run gives its kind and depth, its result, its
+wall time and the processor time that SymbiYosys reports for it. The run times
+are listed under Run times below.
 
 A harness instantiates one block as it is built, drives its inputs freely
 under the assumptions listed below, and starts in reset. Its properties are
@@ -249,7 +250,9 @@ immediate assertions, the form that the Yosys flow proves. A proof is a
 k-induction (``mode prove``) with the k given in the table, and it holds for
 every reachable state. A bounded check (``mode bmc``) covers every input
 sequence of the given number of cycles from reset and nothing longer. Every
-run uses the smtbmc engine with yices.
+run uses the smtbmc engine, with the solver (yices or bitwuzla) that proved it
+faster, and the time-out of each ``.sby`` file is about eight times the
+processor time of its longest run.
 
 Order and loss are shown with a tracked element. The solver picks any word
 when it enters, and the harness counts the words ahead of it. The word that
@@ -266,6 +269,15 @@ named ``a_layout_*`` are lemmas that let the induction close, such as pointer
 relations and the place of the tracked word. The event queue proof is split
 into four layers, and each layer assumes the lemmas of the layers below it,
 which are proven in their own runs.
+
+The event queue harness does not keep the 64-record RAM. Its read data is
+cut, and the harness models only the tracked bit of one word, picked freely
+like the tracked bit, to which the tracked record is written. A write to that
+word sets the modelled bit, and the read data of a read of that word is
+assumed to hold the bit as it was before the read. The ``ram`` run proves the
+same model on ``gq_ram_1r1w`` at the event queue's size, with a free word and
+bit, so the assumption is a proven property of the RAM. Because the word is
+picked freely, every record can be the tracked one.
 
 Every property also runs as a concurrent assertion in every simulation. The
 twins of the properties that the unit checkers did not hold are in
@@ -292,8 +304,13 @@ Harnesses
        beats and 32 frames)
      - none
    * - ``gq_regs_evq``
-     - as built, 6 sources with 4-record buffers and 64 records
-     - no pop in the cycle after a pop, as APB ensures
+     - as built, 6 sources with 4-record buffers and 64 records, with the
+       RAM's read data cut and one bit of one word modelled
+     - no pop in the cycle after a pop, as APB ensures, and the RAM model
+       that ``gq_ram_1r1w`` proves
+   * - ``gq_ram_1r1w``
+     - as the event queue builds it, 64 words of 233 bits
+     - none
    * - ``gq_fup``
      - as built, 16 slots of 8 beats, with the template RAM's read data
        left free
@@ -416,6 +433,13 @@ the checker of the same block unless a file is given.
      - proof, k = 1
      - pass
      - ``gq_regs_evq_fv_chk``
+   * - ``gq_ram_1r1w``
+     - ``a_read``
+     - a read returns the word as it was before the read, also when the
+       same cycle writes it
+     - proof, k = 1
+     - pass
+     - ``gq_ram_1r1w_fv_chk``, ``a_read``
    * - ``gq_fup``
      - ``a_alloc_free``, ``a_fill_owned``, ``a_request_owned``,
        ``a_send_owned``
@@ -526,7 +550,13 @@ as a bounded check, which gives a trace from reset.
      - ``a_wait``, ``a_layout_rr``
    * - ``gq_regs_evq``
      - a pop reads the popped word again
-     - ``a_layout_head``
+     - ``a_layout_head`` (induction, and bounded at cycle 5)
+   * - ``gq_regs_evq``
+     - the RAM is written one word past the write pointer
+     - ``a_layout_queue`` (induction, and bounded at cycle 3)
+   * - ``gq_ram_1r1w``
+     - a read of the word written in the same cycle returns the new data
+     - ``a_read`` (induction, and bounded at cycle 1)
    * - ``gq_regs_evq``
      - a record moving while the only record is popped does not reach the
        head

@@ -10,7 +10,7 @@ d16
 [options]
 mode prove
 depth 1
-timeout 600
+timeout 60
 
 [engines]
 smtbmc yices

@@ -6,16 +6,17 @@ slots
 [options]
 mode prove
 depth 1
-timeout 900
+timeout 180
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --no-implicit-memories --top gq_fup_fv gq_pkg.sv gq_cfg_if.sv gq_tpl_if.sv gq_mreq_if.sv gq_job_if.sv gq_inj_if.sv gq_evt_if.sv gq_ram_1r1w.sv gq_fifo.sv gq_fup.sv gq_fup_fv.sv
 proc
 cutpoint gq_fup_fv/u_dut.u_buffer.rd_data
-prep -top gq_fup_fv
+hierarchy -top gq_fup_fv
+opt_clean
 
 [files]
 rtl/pkg/gq_pkg.sv

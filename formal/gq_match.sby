@@ -8,10 +8,12 @@ outputs
 [options]
 mode prove
 depth 3
-timeout 900
+timeout 480
 
 [engines]
-smtbmc yices
+entries: smtbmc bitwuzla
+slots: smtbmc bitwuzla
+outputs: smtbmc yices
 
 [script]
 entries: read_slang --no-implicit-memories -G ENTRIES=4 -G CHECK=0 --top gq_match_fv gq_pkg.sv gq_cfg_if.sv gq_mreq_if.sv gq_job_if.sv gq_meas_if.sv gq_evt_if.sv gq_match_pkg.sv gq_ram_1r1w.sv gq_fifo.sv gq_match_arb.sv gq_match_cam.sv gq_match_age.sv gq_match_out.sv gq_match.sv gq_match_fv.sv
@@ -22,7 +24,8 @@ entries: cutpoint gq_match_fv/w:u_dut.u_out.*
 outputs: cutpoint gq_match_fv/u_dut.u_data.rd_data
 outputs: cutpoint gq_match_fv/w:u_dut.u_cam.*
 outputs: cutpoint gq_match_fv/w:u_dut.u_age.*
-prep -top gq_match_fv
+hierarchy -top gq_match_fv
+opt_clean
 
 [files]
 rtl/pkg/gq_pkg.sv

@@ -6,7 +6,7 @@ serve
 [options]
 mode prove
 depth 1
-timeout 600
+timeout 60
 
 [engines]
 smtbmc yices

@@ -10,7 +10,7 @@ ram
 [options]
 mode prove
 depth 1
-timeout 120
+timeout 300
 
 [engines]
 smtbmc bitwuzla

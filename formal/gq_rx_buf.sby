@@ -7,7 +7,7 @@ d8
 [options]
 mode prove
 depth 6
-timeout 900
+timeout 60
 
 [engines]
 smtbmc yices
