@@ -617,8 +617,16 @@ requests, the role and the reset freely under these assumptions:
 
 The properties are split over five runs. The ``entries`` run proves the
 entry properties with the data RAM's read data and the outcome stages left
-free, because neither can change an entry. The ``slots`` run assumes the four
-entry properties, which ``entries`` proves on the same harness. The
+free, because neither can change an entry. It closes at k = 1 with two
+lemmas on the compare pipeline. ``a_layout_compare`` states that the chunk
+equalities held in the compare stage are those of the request's key against
+the keys stored one cycle before, the key being written and the requests
+ahead. ``a_layout_decide`` states that the hits held in the decision stage are
+exactly the entries that were valid one cycle before with the request's key,
+at most one of them, and that the request one ahead allocated or freed
+exactly the entry that it names. The ``slots`` run assumes the four
+entry properties and these lemmas, which ``entries`` proves on the same
+harness. The
 ``outputs`` and ``order`` runs leave the data RAM's read data, the key
 compare and the age-out logic free, because every outcome that they can
 select is allowed for the request. The ``order`` run is bounded, for the
@@ -718,35 +726,28 @@ slot that the specification names.
      - Entries
      - Kind
      - Result
-     - CPU time
    * - ``entries``
      - 4
-     - proof, k = 3
+     - proof, k = 1
      - pass
-     - 96 s
    * - ``slots``
      - 4
      - proof, k = 3
      - pass
-     - 77 s
    * - ``outputs``
      - 4
      - proof, k = 3
      - pass
-     - 20 s
    * - ``order``
      - 4
      - bounded, 8 cycles
      - pass
-     - 107 s
-   * - ``full`` (entry properties only)
+   * - ``full`` (entry properties and their lemmas)
      - 64
      - bounded, 8 cycles
      - pass
-     - 122 s
 
-The times are the processor time of each run as ``time`` reports it. On a
-shared machine with about four runs per core, each run took 2 to 7 minutes.
+The times of these runs are listed with the others under Run times.
 
 Each property was shown to fail with a fault applied to a copy of the RTL. The
 proofs do not pass on any of them. Where a short trace from reset exists, the

@@ -7,7 +7,9 @@ outputs
 
 [options]
 mode prove
-depth 3
+entries: depth 1
+slots: depth 3
+outputs: depth 3
 timeout 480
 
 [engines]

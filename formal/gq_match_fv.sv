@@ -79,6 +79,11 @@ module gq_match_fv
   logic      [       SOURCES-1:0] word_legal;
   logic                           duplicate_key;
   logic                           entries_ok;
+  logic                           request_c;
+  logic                           request_d;
+  logic      [       ENTRIES-1:0] prior_valid;
+  logic                           compare_ok;
+  logic                           decide_ok;
   logic      [TEMPLATE_SLOTS-1:0] holders_exact;
   logic                           slots_in_range;
 
@@ -436,11 +441,67 @@ module gq_match_fv
     end
   end
 
+  // Relate the compare stage to the entries. Its chunk equalities were taken one cycle
+  // before, against the keys stored then, the key being written and the requests ahead.
+  assign request_c = u_dut.cmd_c.valid && !u_dut.cmd_c.internal;
+  assign request_d = u_dut.cmd_d.valid && !u_dut.cmd_d.internal;
+
+  always_comb begin
+    compare_ok = 1'b1;
+    for (int k = 0; k < KEY_CHUNKS; k++) begin
+      if (u_dut.u_cam.ahead_eq_c[0][k] !=
+          (key_chunk(u_dut.cmd_d.req.key, k) == key_chunk(u_dut.cmd_c.req.key, k))) begin
+        compare_ok = 1'b0;
+      end
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (request_c && valid_q[e] && !u_dut.alloc_e_q[e] && !u_dut.alloc_f_q[e] &&
+            u_dut.u_cam.entry_eq_c[e][k] !=
+            (key_chunk(u_dut.key_q[e], k) == key_chunk(u_dut.cmd_c.req.key, k))) begin
+          compare_ok = 1'b0;
+        end
+        if (request_c && u_dut.alloc_e_q[e] && u_dut.u_cam.ahead_eq_c[1][k] !=
+            (key_chunk(u_dut.key_e, k) == key_chunk(u_dut.cmd_c.req.key, k))) begin
+          compare_ok = 1'b0;
+        end
+        if (request_c && valid_q[e] && u_dut.alloc_f_q[e] && u_dut.u_cam.ahead_eq_c[2][k] !=
+            (key_chunk(u_dut.key_q[e], k) == key_chunk(u_dut.cmd_c.req.key, k))) begin
+          compare_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Relate the decision stage to the entries. Its hits are the entries valid one cycle
+  // before whose keys match, and the request one ahead allocated or freed exactly the entry
+  // that it names.
+  always_comb begin
+    prior_valid = (valid_q & ~u_dut.alloc_e_q) |
+        (u_dut.ahead_free ? ENTRIES'(1) << u_dut.index_e : '0);
+    decide_ok = (u_dut.outcome_e == OUT_ALLOC) ?
+        u_dut.alloc_e_q == ENTRIES'(1) << u_dut.index_e &&
+        u_dut.same_ahead_d == (u_dut.key_e == u_dut.cmd_d.req.key) : u_dut.alloc_e_q == '0;
+    if (u_dut.ahead_free && valid_q[u_dut.index_e]) decide_ok = 1'b0;
+    if ((u_dut.hit_pre_d & u_dut.alloc_e_q) != '0) decide_ok = 1'b0;
+    if (u_dut.any_hit_pre_d != (u_dut.hit_pre_d != '0) ||
+        u_dut.hit_index_pre_d != INDEX_W'(encode64(STORE_ENTRIES'(u_dut.hit_pre_d)))) begin
+      decide_ok = 1'b0;
+    end
+    if (request_d) begin
+      if ((u_dut.hit_pre_d & (u_dut.hit_pre_d - 1'b1)) != '0) decide_ok = 1'b0;
+      if (u_dut.hit_tpl_pre_d != ((u_dut.hit_pre_d & tpl_q) != '0)) decide_ok = 1'b0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (u_dut.hit_pre_d[e] != (prior_valid[e] && u_dut.key_q[e] == u_dut.cmd_d.req.key)) begin
+          decide_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   // Check the entries in their own run and in the bounded run of every
   // property, and assume them in the slot proof
-  assign entries_ok = !duplicate_key && (alloc_now & (alloc_now - 1'b1)) == '0 &&
-      (alloc_now & valid_q) == '0 && (free_now & (free_now - 1'b1)) == '0 &&
-      (free_now & ~valid_q) == '0;
+  assign entries_ok = compare_ok && decide_ok && !duplicate_key &&
+      (alloc_now & (alloc_now - 1'b1)) == '0 && (alloc_now & valid_q) == '0 &&
+      (free_now & (free_now - 1'b1)) == '0 && (free_now & ~valid_q) == '0;
 
   if (CHECK == 0 || CHECK == 3) begin : g_entries
     always_comb begin
@@ -453,6 +514,9 @@ module gq_match_fv
         assert ((alloc_now & (alloc_now - 1'b1)) == '0 && (alloc_now & valid_q) == '0);
         a_free_valid : assert ((free_now & (free_now - 1'b1)) == '0 && (free_now & ~valid_q) == '0);
         a_entry_count : assert (COUNT_W'($countones(valid_q)) == entries_q);
+
+        a_layout_compare : assert (compare_ok);
+        a_layout_decide : assert (decide_ok);
       end
     end
   end else if (CHECK == 1) begin : g_entries_proven
