@@ -251,8 +251,9 @@ k-induction (``mode prove``) with the k given in the table, and it holds for
 every reachable state. A bounded check (``mode bmc``) covers every input
 sequence of the given number of cycles from reset and nothing longer. Every
 run uses the smtbmc engine, with the solver (yices or bitwuzla) that proved it
-faster, and the time-out of each ``.sby`` file is about eight times the
-processor time of its longest run.
+faster. The time-out of each ``.sby`` file is at least twelve times the
+processor time of its longest run, because on the shared machine a run took
+up to eight times its processor time.
 
 Order and loss are shown with a tracked element. The solver picks any word
 when it enters, and the harness counts the words ahead of it. The word that

@@ -6,7 +6,7 @@ slots
 [options]
 mode prove
 depth 1
-timeout 180
+timeout 240
 
 [engines]
 smtbmc bitwuzla

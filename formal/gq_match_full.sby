@@ -6,7 +6,7 @@ full
 [options]
 mode bmc
 depth 8
-timeout 480
+timeout 900
 
 [engines]
 smtbmc bitwuzla

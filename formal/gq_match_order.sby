@@ -6,7 +6,7 @@ order
 [options]
 mode bmc
 depth 8
-timeout 360
+timeout 600
 
 [engines]
 smtbmc bitwuzla

@@ -10,7 +10,7 @@ ram
 [options]
 mode prove
 depth 1
-timeout 300
+timeout 480
 
 [engines]
 smtbmc bitwuzla
