@@ -721,7 +721,7 @@ slot that the specification names.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 24 20 28
+   :widths: 30 14 32 24
 
    * - Run
      - Entries
@@ -786,6 +786,126 @@ stop on the twin.
    * - the egress request is popped but not issued while the ingress waits
      - ``a_token_issue``, cycle 4
      - ``a_issue_order`` (while an age-out request waits)
+
+Run times
+~~~~~~~~~
+
+The table gives the processor time of every run as ``make formal`` printed it
+with ``FORMAL_JOBS=4`` on the shared eight-core machine. All 19 runs together
+take 250 s of processor time, and the longest run takes 72 s. With about
+five other jobs per core on the machine, the target took 7 minutes 17 seconds
+of wall time, and single runs took up to eight times their processor time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 16 28
+
+   * - Run
+     - Kind
+     - Solver
+     - Processor time (s)
+   * - ``gq_match`` ``entries``
+     - proof, k = 1
+     - bitwuzla
+     - 16
+   * - ``gq_match`` ``slots``
+     - proof, k = 3
+     - bitwuzla
+     - 20
+   * - ``gq_match`` ``outputs``
+     - proof, k = 3
+     - yices
+     - 10
+   * - ``gq_match_order``
+     - bounded, 8 cycles
+     - bitwuzla
+     - 42
+   * - ``gq_match_full``
+     - bounded, 8 cycles
+     - bitwuzla
+     - 72
+   * - ``gq_regs_evq`` ``control``
+     - proof, k = 1
+     - bitwuzla
+     - 19
+   * - ``gq_regs_evq`` ``source``
+     - proof, k = 1
+     - bitwuzla
+     - 8
+   * - ``gq_regs_evq`` ``queue``
+     - proof, k = 1
+     - bitwuzla
+     - 7
+   * - ``gq_regs_evq`` ``head``
+     - proof, k = 1
+     - bitwuzla
+     - 8
+   * - ``gq_regs_evq`` ``ram``
+     - proof, k = 1
+     - bitwuzla
+     - 29
+   * - ``gq_fup`` ``slots``
+     - proof, k = 1
+     - bitwuzla
+     - 15
+   * - ``gq_rx_buf`` ``d4``, ``d8``
+     - proof, k = 6
+     - yices
+     - 1, 3
+   * - ``gq_fifo`` (5 depths)
+     - proof, k = 1
+     - yices
+     - below 1 each
+   * - ``gq_match_arb`` ``serve``
+     - proof, k = 1
+     - yices
+     - below 1
+
+Most of the time of a small run is spent in Yosys. The scripts therefore
+read the design and clean it without ``prep``, whose netlist check SymbiYosys
+runs again anyway and which takes about 13 s on a wide RAM.
+
+After these changes one fault per ``.sby`` file was applied to a copy of the
+RTL again, and every run named below failed on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Run
+     - Fault
+     - Result
+   * - ``gq_fifo`` ``d4``
+     - a pop of an empty FIFO is accepted
+     - ``a_count_step`` (induction, and bounded at cycle 2)
+   * - ``gq_rx_buf`` ``d4``
+     - a discarded frame is not counted
+     - ``a_overflow_count`` at cycle 3
+   * - ``gq_regs_evq`` ``head``, ``queue``, ``ram``
+     - the three RAM faults in the table above
+     - as given there
+   * - ``gq_fup`` ``slots``
+     - a drop job does not free its slot
+     - ``a_free_list`` (induction, and bounded at cycle 4)
+   * - ``gq_match_arb`` ``serve``
+     - the priority pointer stays where it is
+     - ``a_layout_rr`` (induction, and bounded at cycle 3)
+   * - ``gq_match`` ``entries``
+     - the request one ahead does not pass its allocation to the next
+       request with the same key
+     - ``a_unique_key`` (induction, and bounded at cycle 7)
+   * - ``gq_match`` ``slots``
+     - an orphan template sends no drop job
+     - ``a_slot_holders`` (induction)
+   * - ``gq_match`` ``outputs``
+     - an entry replaced by a duplicate timestamp advances no counter
+     - ``a_output_counted`` (induction)
+   * - ``gq_match_order``
+     - a lookup that misses gets no outcome
+     - ``a_token_outcome`` at cycle 5
+   * - ``gq_match_full``
+     - the same fault as for ``entries``, at 64 entries
+     - ``a_unique_key`` at cycle 7
 
 Limits
 ~~~~~~
