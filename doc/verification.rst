@@ -933,3 +933,7 @@ takes the fields that each source fills from ``evq_source_fields`` in
 in ``gq_regs_evq_chk`` checks in simulation that every source keeps to it. The
 template data of ``gq_fup`` is not checked, because its RAM output is left
 free.
+
+The event queue proof rests on the RAM model that the ``ram`` run proves on
+the flop array of ``gq_ram_1r1w``. The register-file macros that replace the
+array in synthesis are not covered by it.

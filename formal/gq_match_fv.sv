@@ -443,28 +443,36 @@ module gq_match_fv
 
   // Relate the compare stage to the entries. Its chunk equalities were taken one cycle
   // before, against the keys stored then, the key being written and the requests ahead.
+  function automatic logic chunk_eq(gq_key_t left, gq_key_t right, int unsigned k);
+    return key_chunk(left, k) == key_chunk(right, k);
+  endfunction
+
   assign request_c = u_dut.cmd_c.valid && !u_dut.cmd_c.internal;
   assign request_d = u_dut.cmd_d.valid && !u_dut.cmd_d.internal;
 
   always_comb begin
+    gq_key_t key_c;
+    logic    ahead_same;
+    logic    entry_same;
+    logic    write_same;
+
+    key_c = u_dut.cmd_c.req.key;
     compare_ok = 1'b1;
     for (int k = 0; k < KEY_CHUNKS; k++) begin
-      if (u_dut.u_cam.ahead_eq_c[0][k] !=
-          (key_chunk(u_dut.cmd_d.req.key, k) == key_chunk(u_dut.cmd_c.req.key, k))) begin
-        compare_ok = 1'b0;
-      end
+      ahead_same = chunk_eq(u_dut.cmd_d.req.key, key_c, k);
+      write_same = chunk_eq(u_dut.key_e, key_c, k);
+      if (u_dut.u_cam.ahead_eq_c[0][k] != ahead_same) compare_ok = 1'b0;
       for (int e = 0; e < ENTRIES; e++) begin
+        entry_same = chunk_eq(u_dut.key_q[e], key_c, k);
         if (request_c && valid_q[e] && !u_dut.alloc_e_q[e] && !u_dut.alloc_f_q[e] &&
-            u_dut.u_cam.entry_eq_c[e][k] !=
-            (key_chunk(u_dut.key_q[e], k) == key_chunk(u_dut.cmd_c.req.key, k))) begin
+            u_dut.u_cam.entry_eq_c[e][k] != entry_same) begin
           compare_ok = 1'b0;
         end
-        if (request_c && u_dut.alloc_e_q[e] && u_dut.u_cam.ahead_eq_c[1][k] !=
-            (key_chunk(u_dut.key_e, k) == key_chunk(u_dut.cmd_c.req.key, k))) begin
+        if (request_c && u_dut.alloc_e_q[e] && u_dut.u_cam.ahead_eq_c[1][k] != write_same) begin
           compare_ok = 1'b0;
         end
-        if (request_c && valid_q[e] && u_dut.alloc_f_q[e] && u_dut.u_cam.ahead_eq_c[2][k] !=
-            (key_chunk(u_dut.key_q[e], k) == key_chunk(u_dut.cmd_c.req.key, k))) begin
+        if (request_c && valid_q[e] && u_dut.alloc_f_q[e] &&
+            u_dut.u_cam.ahead_eq_c[2][k] != entry_same) begin
           compare_ok = 1'b0;
         end
       end
@@ -482,10 +490,8 @@ module gq_match_fv
         u_dut.same_ahead_d == (u_dut.key_e == u_dut.cmd_d.req.key) : u_dut.alloc_e_q == '0;
     if (u_dut.ahead_free && valid_q[u_dut.index_e]) decide_ok = 1'b0;
     if ((u_dut.hit_pre_d & u_dut.alloc_e_q) != '0) decide_ok = 1'b0;
-    if (u_dut.any_hit_pre_d != (u_dut.hit_pre_d != '0) ||
-        u_dut.hit_index_pre_d != INDEX_W'(encode64(STORE_ENTRIES'(u_dut.hit_pre_d)))) begin
-      decide_ok = 1'b0;
-    end
+    if (u_dut.any_hit_pre_d != (u_dut.hit_pre_d != '0)) decide_ok = 1'b0;
+    if (u_dut.hit_index_pre_d != u_dut.encode_entry(u_dut.hit_pre_d)) decide_ok = 1'b0;
     if (request_d) begin
       if ((u_dut.hit_pre_d & (u_dut.hit_pre_d - 1'b1)) != '0) decide_ok = 1'b0;
       if (u_dut.hit_tpl_pre_d != ((u_dut.hit_pre_d & tpl_q) != '0)) decide_ok = 1'b0;

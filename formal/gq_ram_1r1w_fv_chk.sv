@@ -36,6 +36,7 @@ module gq_ram_1r1w_fv_chk #(
   end
 
   // A read returns the word as it was before the read, also when the same cycle writes it
-  a_read : assert property (@(posedge clk) read_q |-> rd_data == read_word_q);
+  a_read :
+  assert property (@(posedge clk) read_q |-> rd_data == read_word_q);
 
 endmodule

@@ -42,15 +42,15 @@ module gq_regs_evq_fv
   logic      [    BIT_W-1:0] track_bit;
   logic      [    REC_W-1:0] head_record;
   logic      [    REC_W-1:0] presented;
-  logic      [    REC_W-1:0] fields         [SOURCES];
+  logic      [    REC_W-1:0] fields          [SOURCES];
 
   // Views into the design
   logic      [  SOURCES-1:0] src_full;
   logic      [  SOURCES-1:0] src_grant;
   logic      [  SOURCES-1:0] src_empty;
-  logic      [SRC_CNT_W-1:0] src_count      [SOURCES];
-  logic      [SRC_PTR_W-1:0] src_rd_ptr     [SOURCES];
-  logic      [SRC_PTR_W-1:0] src_wr_ptr     [SOURCES];
+  logic      [SRC_CNT_W-1:0] src_count       [SOURCES];
+  logic      [SRC_PTR_W-1:0] src_rd_ptr      [SOURCES];
+  logic      [SRC_PTR_W-1:0] src_wr_ptr      [SOURCES];
   logic                      write_act;
   logic                      pop_act;
 
@@ -65,7 +65,7 @@ module gq_regs_evq_fv
   logic                      step_valid_q;
   logic                      alone_q;
   logic      [  SOURCES-1:0] others;
-  logic      [          2:0] wait_q         [SOURCES];
+  logic      [          2:0] wait_q          [SOURCES];
   logic      [          1:0] track_q;
   logic                      track_data_q;
   logic      [SRC_CNT_W-1:0] track_spos_q;
@@ -83,7 +83,7 @@ module gq_regs_evq_fv
   logic      [  SOURCES-1:0] src_ptrs_ok;
   logic                      ptrs_ok;
   logic                      held_ok;
-  logic      [SRC_DEPTH-1:0] src_word_ok    [SOURCES];
+  logic      [SRC_DEPTH-1:0] src_word_ok     [SOURCES];
   logic                      src_layout_ok;
   logic                      queue_layout_ok;
   logic                      head_layout_ok;
