@@ -251,7 +251,7 @@ k-induction (``mode prove``) with the k given in the table, and it holds for
 every reachable state. A bounded check (``mode bmc``) covers every input
 sequence of the given number of cycles from reset and nothing longer. Every
 run uses the smtbmc engine, with the solver (yices or bitwuzla) that proved it
-faster. The time-out of each ``.sby`` file is at least twelve times the
+faster. The time-out of each ``.sby`` file is at least eleven times the
 processor time of its longest run, because on the shared machine a run took
 up to eight times its processor time.
 
@@ -791,10 +791,11 @@ Run times
 ~~~~~~~~~
 
 The table gives the processor time of every run as ``make formal`` printed it
-with ``FORMAL_JOBS=4`` on the shared eight-core machine. All 19 runs together
-take 250 s of processor time, and the longest run takes 72 s. With about
-five other jobs per core on the machine, the target took 7 minutes 17 seconds
-of wall time, and single runs took up to eight times their processor time.
+with ``FORMAL_JOBS=2`` on the shared eight-core machine. All 19 runs together
+take 276 s of processor time, and the longest run takes 78 s. With about
+four other jobs per core on the machine, the target took 5 minutes 36 seconds
+of wall time. With ``FORMAL_JOBS=4`` and more load, single runs took up to
+eight times their processor time.
 
 .. list-table::
    :header-rows: 1
@@ -815,39 +816,39 @@ of wall time, and single runs took up to eight times their processor time.
    * - ``gq_match`` ``outputs``
      - proof, k = 3
      - yices
-     - 10
+     - 12
    * - ``gq_match_order``
      - bounded, 8 cycles
      - bitwuzla
-     - 42
+     - 41
    * - ``gq_match_full``
      - bounded, 8 cycles
      - bitwuzla
-     - 72
+     - 78
    * - ``gq_regs_evq`` ``control``
      - proof, k = 1
      - bitwuzla
-     - 19
+     - 21
    * - ``gq_regs_evq`` ``source``
      - proof, k = 1
      - bitwuzla
-     - 8
+     - 12
    * - ``gq_regs_evq`` ``queue``
      - proof, k = 1
      - bitwuzla
-     - 7
+     - 10
    * - ``gq_regs_evq`` ``head``
      - proof, k = 1
      - bitwuzla
-     - 8
+     - 10
    * - ``gq_regs_evq`` ``ram``
      - proof, k = 1
      - bitwuzla
-     - 29
+     - 36
    * - ``gq_fup`` ``slots``
      - proof, k = 1
      - bitwuzla
-     - 15
+     - 16
    * - ``gq_rx_buf`` ``d4``, ``d8``
      - proof, k = 6
      - yices
@@ -861,9 +862,9 @@ of wall time, and single runs took up to eight times their processor time.
      - yices
      - below 1
 
-Most of the time of a small run is spent in Yosys. The scripts therefore
-read the design and clean it without ``prep``, whose netlist check SymbiYosys
-runs again anyway and which takes about 13 s on a wide RAM.
+The netlist check of Yosys takes about 13 s on a wide RAM, so the scripts
+read the design and clean it without ``prep``, whose two checks SymbiYosys
+repeats anyway before the proof.
 
 After these changes one fault per ``.sby`` file was applied to a copy of the
 RTL again, and every run named below failed on it.

@@ -141,7 +141,7 @@ was.
 | Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000013 ns and 0.000034 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
 | Servo acquisition from reset, +-100 ppm and 1 s off, 20 us, 62.5 ms and 1 s Syncs | at most one step, locked from the fifth Sync (specification) | one step, no rejected sample, locked from Sync 5 in every case, 0.20 to 0.59 ns peak after lock | `make test` (`servo_acquire_*`) |
 | RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,614 of 2,617), 99.4% of branches (686 of 690), 141 of 141 cover points | `make coverage` |
-| Formal runs | every run passes | 19 of 19 pass: 17 proved by k-induction, 2 bounded to 8 cycles (see known issues), 250 s of processor time in all | `make formal` |
+| Formal runs | every run passes | 19 of 19 pass: 17 proved by k-induction, 2 bounded to 8 cycles (see known issues), 276 s of processor time in all | `make formal` |
 | Planted test bugs, all 30 rows | every row killed, proved equivalent or one of two waivers | 24 killed, 4 proved equivalent (M14, M18, M19, M26), 2 waived (M03, M04) | `make mutants` |
 | Cells and area after synthesis, before the area changes of this version | none given | 281,929 cells, 45,434 um², 18 RAM macros | `make synth` |
 | Worst setup slack at 600 MHz, slow corner, before placement, before the area changes | >= 0 | 240 ps (servo), every unit path group positive | `make synth` |
