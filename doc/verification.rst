@@ -908,6 +908,10 @@ RTL again, and every run named below failed on it.
      - the same fault as for ``entries``, at 64 entries
      - ``a_unique_key`` at cycle 7
 
+The twin ``a_read`` of the RAM proof stops ``regs_unit_evq`` when the RAM
+reads the word after the addressed one. The read of a word written in the
+same cycle does not occur in that test, so that fault passes it.
+
 Limits
 ~~~~~~
 
