@@ -50,8 +50,11 @@ module gq_tx_chk
     input logic [  QUEUE_CNT_W-1:0] ts_count,
     input logic [  QUEUE_CNT_W-1:0] note_count,
     input logic [  QUEUE_CNT_W-1:0] fix_count,
-    input logic                     skid_valid,
-    input logic [         D_TX-2:0] stage_valid,
+    input logic                     pipe_full,
+    input logic [  QUEUE_CNT_W-1:0] held_count,
+    input logic [  QUEUE_CNT_W-1:0] ram_count,
+    input logic                     read_valid,
+    input logic                     pipe_read,
     input logic                     hold_valid,
     input logic                     hold_last,
     input logic                     hold_move,
@@ -122,7 +125,7 @@ module gq_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) !sync |-> !inj_ready);
   a_tx_stall_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sync && !tx_in_tready |-> skid_valid || (busy && cur_inj) || (!busy && inj_valid));
+      sync && !tx_in_tready |-> pipe_full || (busy && cur_inj) || (!busy && inj_valid));
 
   // Beats keep tkeep as the last byte, which needs contiguous tkeep
   a_keep_full :
@@ -187,16 +190,38 @@ module gq_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       note_count - fix_count == QUEUE_CNT_W'(compute_s1) + QUEUE_CNT_W'(compute_s2));
 
-  // Every queued frame but a lone one keeps a beat in the stages ahead of the
-  // output register or in the skid beat, which sizes the queues
-  localparam int unsigned SLOT_CNT_W = $clog2(D_TX + 1);
-
-  logic [SLOT_CNT_W-1:0] occupied;
-
-  assign occupied = SLOT_CNT_W'($countones(stage_valid)) + SLOT_CNT_W'(skid_valid);
-
+  // Every queued frame but a lone one keeps a beat that has not reached the
+  // output register, which sizes the queues
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ts_count <= 1 || ts_count <= occupied);
+  assert property (@(posedge clk) disable iff (!rst_n) ts_count <= 1 || ts_count <= held_count);
+
+  // Beats ahead of the output register sit in RAM, the read stage or the hold stage
+  a_held_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_count == ram_count + QUEUE_CNT_W'(read_valid) + QUEUE_CNT_W'(hold_valid));
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count <= QUEUE_CNT_W'(D_TX));
+  a_full_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_full == (held_count == QUEUE_CNT_W'(D_TX)));
+
+  // A beat is read from RAM no earlier than D_TX - 3 cycles after it was accepted
+  localparam int unsigned READ_AGE = D_TX - 3;
+
+  logic [   READ_AGE-2:0] pushed_q;
+  logic [QUEUE_CNT_W-1:0] aged_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pushed_q <= '0;
+      aged_q   <= '0;
+    end else begin
+      pushed_q <= {pushed_q[READ_AGE-3:0], acc_valid && !acc_tmpl};
+      aged_q   <= aged_q + QUEUE_CNT_W'(pushed_q[READ_AGE-2]) - QUEUE_CNT_W'(pipe_read);
+    end
+  end
+
+  a_read_aged :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_read |-> aged_q != '0);
 
   // A template meets its own parse result when its last beat comes out
   logic [2:0] tpl_results_q;

@@ -45,28 +45,53 @@ module gq_tx_pipe
     output logic        [  QUEUE_CNT_W-1:0] fix_count
 );
 
-  localparam int unsigned STAGES = D_TX;
-  localparam int unsigned HOLD = STAGES - 2;
   localparam int unsigned SPAN_W = $bits(gq_tx_span_t);
   localparam int unsigned PTP_TS_W = $bits(gq_ptp_ts_t);
   localparam int unsigned NOTE_W = $bits(gq_tx_note_t);
   localparam int unsigned FIX_W = $bits(gq_tx_fix_t);
 
-  // Skid register, so that tx_in_tready comes from flops
-  logic                       skid_valid_q;
-  gq_tx_beat_t                skid_q;
+  // Beats wait in RAM, then in the read stage (the RAM output), the hold stage
+  // and the output register. A beat is read READ_AGE cycles after it is
+  // accepted at the earliest, so a gap-free frame takes exactly D_TX cycles.
+  localparam int unsigned READ_AGE = D_TX - 3;
+  localparam int unsigned HELD_MAX = D_TX;
+  localparam int unsigned RING = 16;
+  localparam int unsigned RING_W = $clog2(RING);
+  localparam int unsigned RAM_DEPTH = 64;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned HELD_W = $clog2(HELD_MAX + 1);
 
-  // Beat stages, the last one drives tx_out
-  logic        [  STAGES-1:0] valid_q;
-  gq_tx_beat_t                beat_q         [STAGES];
-  logic        [  STAGES-1:0] free;
-  gq_tx_beat_t                in_beat;
-  logic                       in_valid;
-  logic                       out_free;
-  logic                       move;
-  logic                       may_leave;
-  logic                       first_q;
-  gq_tx_info_t                info_q;
+  // Beat flags kept beside the RAM
+  typedef struct packed {
+    logic [BYTE_W-1:0] last_byte;
+    logic              last;
+    logic              err;
+  } side_t;
+
+  logic        [      RING_W-1:0] wr_ptr;
+  logic        [      RING_W-1:0] rd_ptr;
+  logic        [      HELD_W-1:0] ram_count;
+  logic        [      HELD_W-1:0] held_count;
+  logic                           full_q;
+  logic        [  READ_AGE-2:0] young_q;
+  logic        [      HELD_W-1:0] young_count;
+  side_t                          side_q   [RING];
+  logic                           read_valid_q;
+  side_t                          read_side_q;
+  logic        [      DATA_W-1:0] read_data;
+  logic        [       IDX_W-1:0] next_idx_q;
+  gq_tx_beat_t                    out_q;
+  logic                           out_valid_q;
+  logic                           eligible;
+  logic                           read;
+  logic                           read_free;
+  logic                           hold_load;
+  logic                           hold_free;
+  logic                           out_free;
+  logic                           move;
+  logic                           may_leave;
+  logic                           first_q;
+  gq_tx_info_t                    info_q;
 
   // Per-frame queues, pushed as each part becomes known and popped together
   // when the last beat moves to the output register
@@ -154,27 +179,81 @@ module gq_tx_pipe
     desc_head.corr    = fix_head.corr;
   end
 
+  // Count the beats of the last READ_AGE - 1 cycles, which may not be read yet
+  always_ff @(posedge clk) begin
+    if (!rst_n) young_q <= '0;
+    else young_q <= {young_q[READ_AGE-3:0], push};
+  end
+
+  assign young_count = HELD_W'($countones(young_q));
+
   // A beat ahead of the first changed beat leaves without waiting for the parse.
   // The last beat always waits, because the frame events need the parse result.
-  assign hold_valid = valid_q[HOLD];
-  assign hold_beat = beat_q[HOLD];
   assign may_leave = desc_ready
       || (span_ready && !hold_beat.last && (!span_head.may || hold_beat.idx < span_head.first));
-  assign out_free = !valid_q[STAGES-1] || tx_out_tready;
+  assign out_free = !out_valid_q || tx_out_tready;
   assign move = hold_valid && out_free && may_leave;
   assign hold_move = move;
   assign frame_moved = move && hold_beat.last;
 
-  // A stage is free at the end of the cycle when it is empty or its beat moves on
-  always_comb begin
-    free[STAGES-1] = out_free;
-    free[HOLD] = !valid_q[HOLD] || move;
-    for (int s = int'(HOLD) - 1; s >= 0; s--) free[s] = !valid_q[s] || free[s+1];
+  // Each stage takes a beat when it is empty or its own beat moves on
+  assign hold_free = !hold_valid || move;
+  assign hold_load = read_valid_q && hold_free;
+  assign read_free = !read_valid_q || hold_free;
+  assign eligible = ram_count > young_count;
+  assign read = eligible && read_free;
+  assign room = !full_q;
+
+  // Beat data in RAM, flags in flops. Only the first RING words of the
+  // macro are used, 64 is its smallest depth.
+  gq_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(RAM_ADDR_W'(wr_ptr)),
+      .wr_data(push_beat.data),
+      .rd_en  (read),
+      .rd_addr(RAM_ADDR_W'(rd_ptr)),
+      .rd_data(read_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (push) side_q[wr_ptr] <= '{last_byte: push_beat.last_byte, last: push_beat.last, err: push_beat.err};
+    if (read) read_side_q <= side_q[rd_ptr];
   end
 
-  assign room     = !skid_valid_q;
-  assign in_valid = skid_valid_q || push;
-  assign in_beat  = skid_valid_q ? skid_q : push_beat;
+  // Pointers, counts and stage valids
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr       <= '0;
+      rd_ptr       <= '0;
+      ram_count    <= '0;
+      held_count   <= '0;
+      full_q       <= 1'b0;
+      read_valid_q <= 1'b0;
+      hold_valid   <= 1'b0;
+      out_valid_q  <= 1'b0;
+      next_idx_q   <= '0;
+    end else begin
+      if (push) wr_ptr <= wr_ptr + 1'b1;
+      if (read) rd_ptr <= rd_ptr + 1'b1;
+      ram_count    <= ram_count + HELD_W'(push) - HELD_W'(read);
+      held_count   <= held_count + HELD_W'(push) - HELD_W'(move);
+      full_q       <= held_count + HELD_W'(push) - HELD_W'(move) == HELD_W'(HELD_MAX);
+      read_valid_q <= read || (read_valid_q && !hold_load);
+      hold_valid   <= hold_load || (hold_valid && !move);
+      if (out_free) out_valid_q <= move;
+      if (hold_load) begin
+        next_idx_q <= read_side_q.last ? '0 : (next_idx_q == IDX_MAX ? IDX_MAX : next_idx_q + 1'b1);
+      end
+    end
+  end
+
+  // The read side counts its own beat positions
+  logic unused_idx;
+  assign unused_idx = ^push_beat.idx;
 
   // Patch the beat that moves into the output register
   logic [DATA_W-1:0] patched;
@@ -187,31 +266,18 @@ module gq_tx_pipe
       .data_out(patched)
   );
 
-  // Advance the stages
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_valid_q <= 1'b0;
-      valid_q      <= '0;
-    end else begin
-      skid_valid_q <= (skid_valid_q || push) && !free[0];
-      if (free[0]) valid_q[0] <= in_valid;
-      for (int s = 1; s <= int'(HOLD); s++) begin
-        if (free[s]) valid_q[s] <= valid_q[s-1];
-      end
-      if (out_free) valid_q[STAGES-1] <= move;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push && !free[0]) skid_q <= push_beat;
-    if (free[0]) beat_q[0] <= in_beat;
-    for (int s = 1; s <= int'(HOLD); s++) begin
-      if (free[s]) beat_q[s] <= beat_q[s-1];
+    if (hold_load) begin
+      hold_beat.data      <= read_data;
+      hold_beat.last_byte <= read_side_q.last_byte;
+      hold_beat.last      <= read_side_q.last;
+      hold_beat.err       <= read_side_q.err;
+      hold_beat.idx       <= next_idx_q;
     end
     if (move) begin
-      beat_q[STAGES-1]      <= hold_beat;
-      beat_q[STAGES-1].data <= patched;
-      beat_q[STAGES-1].err  <= hold_beat.last && (hold_beat.err || first_q);
+      out_q      <= hold_beat;
+      out_q.data <= patched;
+      out_q.err  <= hold_beat.last && (hold_beat.err || first_q);
     end
   end
 
@@ -235,16 +301,16 @@ module gq_tx_pipe
 
   // Output port
   // Drop valid at once in reset, so the MAC takes no beat at the resetting edge
-  assign tx_out_tvalid = rst_n && valid_q[STAGES-1];
-  assign tx_out_tdata  = beat_q[STAGES-1].data;
-  assign tx_out_tkeep  = last_byte_keep(beat_q[STAGES-1].last_byte);
+  assign tx_out_tvalid = rst_n && out_valid_q;
+  assign tx_out_tdata  = out_q.data;
+  assign tx_out_tkeep  = last_byte_keep(out_q.last_byte);
   // Gate the flags with valid, because the output stage data flops have no reset
-  assign tx_out_tlast  = tx_out_tvalid && beat_q[STAGES-1].last;
-  assign tx_out_tuser  = TX_OUT_USER_W'(tx_out_tvalid && beat_q[STAGES-1].err);
+  assign tx_out_tlast  = tx_out_tvalid && out_q.last;
+  assign tx_out_tuser  = TX_OUT_USER_W'(tx_out_tvalid && out_q.err);
 
-  assign start         = tx_out_tvalid && tx_out_tready && beat_q[STAGES-1].idx == '0;
+  assign start         = tx_out_tvalid && tx_out_tready && out_q.idx == '0;
   assign done          = tx_out_tvalid && tx_out_tready && tx_out_tlast;
-  assign done_err      = beat_q[STAGES-1].err;
+  assign done_err      = out_q.err;
   assign done_info     = info_q;
 
 endmodule
