@@ -93,25 +93,35 @@ module gq_tx
   logic        tpl_parse_valid;
   logic        note_push;
   gq_tx_note_t note;
+  logic        key_push;
+  gq_tx_key_t  key;
   logic        fix_push;
   gq_tx_fix_t  fix;
+  logic        fix_wide;
+  logic        frame_wide;
   logic        frame_full;
   logic        frame_empty;
   logic        operand_stale;
+
+  assign frame_wide = !acc_beat.last;
 
   gq_tx_rewrite u_rewrite (
       .clk            (clk),
       .rst_n          (rst_n),
       .frame_push     (frame_push),
       .frame_info     (frame_info),
+      .frame_wide     (frame_wide),
       .parse_valid    (parse_valid),
       .parse          (parse),
       .delay_asym     (cfg.cfg.delay_asym),
       .tpl_parse_valid(tpl_parse_valid),
       .note_push      (note_push),
       .note           (note),
+      .key_push       (key_push),
+      .key            (key),
       .fix_push       (fix_push),
       .fix            (fix),
+      .fix_wide       (fix_wide),
       .frame_full     (frame_full),
       .frame_empty    (frame_empty),
       .operand_stale  (operand_stale)
@@ -150,18 +160,23 @@ module gq_tx
   logic                          span_ready;
   logic                          ts_ready;
   logic                          note_ready;
+  logic                          key_ready;
+  logic                          fix_ready;
   logic                          span_full;
   logic                          ts_full;
   logic                          note_full;
+  logic                          key_full;
   logic                          fix_full;
   logic        [QUEUE_CNT_W-1:0] span_count;
   logic        [QUEUE_CNT_W-1:0] ts_count;
   logic        [QUEUE_CNT_W-1:0] note_count;
+  logic        [QUEUE_CNT_W-1:0] key_count;
   logic        [QUEUE_CNT_W-1:0] fix_count;
+  logic        [QUEUE_CNT_W-1:0] done_count;
   logic                          ts_push;
 
   assign pipe_push = acc_valid && !acc_tmpl;
-  assign ts_push   = frame_push && !acc_tmpl;
+  assign ts_push   = frame_push && !acc_tmpl && frame_wide;
 
   gq_tx_pipe u_pipe (
       .clk          (clk),
@@ -175,8 +190,11 @@ module gq_tx
       .ts           (frame_info.ts),
       .note_push    (note_push),
       .note         (note),
+      .key_push     (key_push),
+      .key          (key),
       .fix_push     (fix_push),
       .fix          (fix),
+      .fix_wide     (fix_wide),
       .tx_out_tvalid(tx_out_tvalid),
       .tx_out_tready(tx_out_tready),
       .tx_out_tdata (tx_out_tdata),
@@ -195,14 +213,19 @@ module gq_tx
       .span_ready   (span_ready),
       .ts_ready     (ts_ready),
       .note_ready   (note_ready),
+      .key_ready    (key_ready),
+      .fix_ready    (fix_ready),
       .span_full    (span_full),
       .ts_full      (ts_full),
       .note_full    (note_full),
+      .key_full     (key_full),
       .fix_full     (fix_full),
       .span_count   (span_count),
       .ts_count     (ts_count),
       .note_count   (note_count),
-      .fix_count    (fix_count)
+      .key_count    (key_count),
+      .fix_count    (fix_count),
+      .done_count   (done_count)
   );
 
   // Capture, events and counters
@@ -234,7 +257,8 @@ module gq_tx
   // Status used only by the checker
   logic unused_status;
   assign unused_status = ^{time_in.freq, frame_full, frame_empty, operand_stale, hold_valid, hold_beat,
-      hold_move, desc_ready, desc_head, span_ready, ts_ready, note_ready, span_full, ts_full,
-      note_full, fix_full, span_count, ts_count, note_count, fix_count, tpl_parse_valid};
+      hold_move, desc_ready, desc_head, span_ready, ts_ready, note_ready, key_ready, fix_ready, span_full,
+      ts_full, note_full, key_full, fix_full, span_count, ts_count, note_count, key_count, fix_count,
+      done_count, tpl_parse_valid};
 
 endmodule

@@ -40,7 +40,16 @@ module gq_tx_chk
     input logic                     ts_full,
     input logic                     note_push,
     input logic                     note_full,
+    input logic                     note_wide,
+    input logic                     note_ts_en,
+    input logic                     note_csum_en,
+    input logic                     parse_ptp,
+    input logic [               95:0] parse_key,
+    input logic                     key_push,
+    input logic                     key_full,
     input logic                     fix_push,
+    input logic                     fix_wide,
+    input logic                     fix_corr_en,
     input logic                     fix_full,
     input logic                     compute_s1,
     input logic                     compute_s2,
@@ -49,7 +58,9 @@ module gq_tx_chk
     input logic [  QUEUE_CNT_W-1:0] span_count,
     input logic [  QUEUE_CNT_W-1:0] ts_count,
     input logic [  QUEUE_CNT_W-1:0] note_count,
+    input logic [  QUEUE_CNT_W-1:0] key_count,
     input logic [  QUEUE_CNT_W-1:0] fix_count,
+    input logic [  QUEUE_CNT_W-1:0] done_count,
     input logic                     pipe_full,
     input logic [  QUEUE_CNT_W-1:0] held_count,
     input logic [  QUEUE_CNT_W-1:0] ram_count,
@@ -61,6 +72,9 @@ module gq_tx_chk
     input logic                     desc_ready,
     input logic                     ts_ready,
     input logic                     note_ready,
+    input logic                     key_ready,
+    input logic                     fix_ready,
+    input logic                     head_wide,
     input logic                     desc_corr_en,
     input logic                     desc_ts_en,
     input logic                     desc_csum_en,
@@ -157,21 +171,46 @@ module gq_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) span_push |-> !span_full);
   a_note_queue :
   assert property (@(posedge clk) disable iff (!rst_n) note_push |-> !note_full);
+  a_key_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) key_push |-> !key_full);
   a_fix_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> !fix_full);
+  assert property (@(posedge clk) disable iff (!rst_n) fix_push && fix_wide |-> !fix_full);
   a_pop_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold_move && hold_last |-> ts_ready && span_ready && note_ready && desc_ready);
+      hold_move && hold_last |-> span_ready && note_ready && desc_ready
+      && (!head_wide || (ts_ready && key_ready && fix_ready)));
   a_operand :
   assert property (@(posedge clk) disable iff (!rst_n) !operand_stale);
 
-  // The per-frame queues fill in the order ts, span, note, fix, and a frame
-  // whose ts is queued has its span queued in the next cycle
+  // Only frames of two beats or more are rewritten or carry a sequenceId and
+  // port identity, so one-beat frames queue none of them
+  a_narrow_note :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      note_push && !note_wide |-> !note_ts_en && !note_csum_en && (!parse_ptp || parse_key == '0));
+  a_narrow_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_push && !fix_wide |-> !fix_corr_en);
+
+  // Count the pipe frames from acceptance until their last beat reaches the
+  // output register
+  logic [QUEUE_CNT_W-1:0] frames_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) frames_q <= '0;
+    else
+      frames_q <= frames_q + QUEUE_CNT_W'(frame_push && !acc_tmpl)
+        - QUEUE_CNT_W'(hold_move && hold_last);
+  end
+
+  // The per-frame queues fill in the order span, note, compute, and a frame
+  // has its span queued in the cycle after its first beat
   a_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fix_count <= note_count && note_count <= span_count && span_count <= ts_count);
+      done_count <= note_count && note_count <= span_count && span_count <= frames_q);
+  a_wide_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fix_count <= key_count && key_count <= ts_count && ts_count <= frames_q);
   a_span_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) ts_count <= span_count + 1'b1);
+  assert property (@(posedge clk) disable iff (!rst_n) frames_q <= span_count + 1'b1);
 
   // Every pipe frame gets one parse note, and every note one computed result
   logic [QUEUE_CNT_W-1:0] tmpl_waiting_q;
@@ -185,15 +224,19 @@ module gq_tx_chk
 
   a_note_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ts_count - note_count == frame_count - tmpl_waiting_q);
+      frames_q - note_count == frame_count - tmpl_waiting_q);
   a_fix_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      note_count - fix_count == QUEUE_CNT_W'(compute_s1) + QUEUE_CNT_W'(compute_s2));
+      note_count - done_count == QUEUE_CNT_W'(compute_s1) + QUEUE_CNT_W'(compute_s2));
 
   // Every queued frame but a lone one keeps a beat that has not reached the
-  // output register, which sizes the queues
+  // output register, and every frame of two beats or more but the head and the
+  // newest keeps two, which sizes the queues
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ts_count <= 1 || ts_count <= held_count);
+  assert property (@(posedge clk) disable iff (!rst_n) frames_q <= 1 || frames_q <= held_count);
+  a_wide_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, ts_count, 1'b0} <= {1'b0, held_count} + 5'd2);
 
   // Beats ahead of the output register sit in RAM, the read stage or the hold stage
   a_held_sum :

@@ -15,8 +15,11 @@ module gq_tx_pipe
     input  gq_ptp_ts_t                      ts,
     input  logic                            note_push,
     input  gq_tx_note_t                     note,
+    input  logic                            key_push,
+    input  gq_tx_key_t                      key,
     input  logic                            fix_push,
     input  gq_tx_fix_t                      fix,
+    input  logic                            fix_wide,
     output logic                            tx_out_tvalid,
     input  logic                            tx_out_tready,
     output logic        [       DATA_W-1:0] tx_out_tdata,
@@ -35,20 +38,27 @@ module gq_tx_pipe
     output logic                            span_ready,
     output logic                            ts_ready,
     output logic                            note_ready,
+    output logic                            key_ready,
+    output logic                            fix_ready,
     output logic                            span_full,
     output logic                            ts_full,
     output logic                            note_full,
+    output logic                            key_full,
     output logic                            fix_full,
     output logic        [  QUEUE_CNT_W-1:0] span_count,
     output logic        [  QUEUE_CNT_W-1:0] ts_count,
     output logic        [  QUEUE_CNT_W-1:0] note_count,
-    output logic        [  QUEUE_CNT_W-1:0] fix_count
+    output logic        [  QUEUE_CNT_W-1:0] key_count,
+    output logic        [  QUEUE_CNT_W-1:0] fix_count,
+    output logic        [  QUEUE_CNT_W-1:0] done_count
 );
 
   localparam int unsigned SPAN_W = $bits(gq_tx_span_t);
   localparam int unsigned PTP_TS_W = $bits(gq_ptp_ts_t);
   localparam int unsigned NOTE_W = $bits(gq_tx_note_t);
+  localparam int unsigned FRAME_KEY_W = $bits(gq_tx_key_t);
   localparam int unsigned FIX_W = $bits(gq_tx_fix_t);
+  localparam int unsigned WIDE_CNT_W = $clog2(WIDE_Q_DEPTH + 1);
 
   // Beats wait in RAM, then in the read stage (the RAM output), the hold stage
   // and the output register. A beat is read READ_AGE cycles after it is
@@ -94,15 +104,23 @@ module gq_tx_pipe
   gq_tx_info_t                    info_q;
 
   // Per-frame queues, pushed as each part becomes known and popped together
-  // when the last beat moves to the output register
-  logic        [  SPAN_W-1:0] span_head_bits;
-  logic        [PTP_TS_W-1:0] ts_head_bits;
-  logic        [  NOTE_W-1:0] note_head_bits;
-  logic        [   FIX_W-1:0] fix_head_bits;
-  gq_tx_span_t                span_head;
-  gq_tx_note_t                note_head;
-  gq_tx_fix_t                 fix_head;
-  logic                       frame_moved;
+  // when the last beat moves to the output register. The timestamp, key and
+  // computed fields are queued only for frames of two beats or more.
+  logic        [    SPAN_W-1:0] span_head_bits;
+  logic        [  PTP_TS_W-1:0] ts_head_bits;
+  logic        [    NOTE_W-1:0] note_head_bits;
+  logic        [     FRAME_KEY_W-1:0] key_head_bits;
+  logic        [     FIX_W-1:0] fix_head_bits;
+  logic        [WIDE_CNT_W-1:0] ts_total;
+  logic        [WIDE_CNT_W-1:0] key_total;
+  logic        [WIDE_CNT_W-1:0] fix_total;
+  gq_tx_span_t                  span_head;
+  gq_tx_note_t                  note_head;
+  gq_tx_key_t                   key_head;
+  gq_tx_fix_t                   fix_head;
+  logic                         frame_moved;
+  logic                         wide_moved;
+  logic        [QUEUE_CNT_W-1:0] done_next;
 
   gq_tx_hfifo #(
       .WIDTH(SPAN_W),
@@ -117,21 +135,6 @@ module gq_tx_pipe
       .head      (span_head_bits),
       .full      (span_full),
       .count     (span_count)
-  );
-
-  gq_tx_hfifo #(
-      .WIDTH(PTP_TS_W),
-      .DEPTH(DESC_Q_DEPTH - 1)
-  ) u_ts (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (ts_push),
-      .push_data (ts),
-      .pop       (frame_moved),
-      .head_valid(ts_ready),
-      .head      (ts_head_bits),
-      .full      (ts_full),
-      .count     (ts_count)
   );
 
   gq_tx_hfifo #(
@@ -150,27 +153,74 @@ module gq_tx_pipe
   );
 
   gq_tx_hfifo #(
+      .WIDTH(PTP_TS_W),
+      .DEPTH(WIDE_Q_DEPTH - 1)
+  ) u_ts (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ts_push),
+      .push_data (ts),
+      .pop       (wide_moved),
+      .head_valid(ts_ready),
+      .head      (ts_head_bits),
+      .full      (ts_full),
+      .count     (ts_total)
+  );
+
+  gq_tx_hfifo #(
+      .WIDTH(FRAME_KEY_W),
+      .DEPTH(WIDE_Q_DEPTH - 1)
+  ) u_key (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (key_push),
+      .push_data (key),
+      .pop       (wide_moved),
+      .head_valid(key_ready),
+      .head      (key_head_bits),
+      .full      (key_full),
+      .count     (key_total)
+  );
+
+  gq_tx_hfifo #(
       .WIDTH(FIX_W),
-      .DEPTH(DESC_Q_DEPTH - 1)
+      .DEPTH(WIDE_Q_DEPTH - 1)
   ) u_fix (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (fix_push),
+      .push      (fix_push && fix_wide),
       .push_data (fix),
-      .pop       (frame_moved),
-      .head_valid(desc_ready),
+      .pop       (wide_moved),
+      .head_valid(fix_ready),
       .head      (fix_head_bits),
       .full      (fix_full),
-      .count     (fix_count)
+      .count     (fix_total)
   );
 
+  assign ts_count  = QUEUE_CNT_W'(ts_total);
+  assign key_count = QUEUE_CNT_W'(key_total);
+  assign fix_count = QUEUE_CNT_W'(fix_total);
   assign span_head = gq_tx_span_t'(span_head_bits);
   assign note_head = gq_tx_note_t'(note_head_bits);
+  assign key_head  = gq_tx_key_t'(key_head_bits);
   assign fix_head  = gq_tx_fix_t'(fix_head_bits);
+
+  // Count the frames whose compute stages have finished
+  assign done_next = done_count + QUEUE_CNT_W'(fix_push) - QUEUE_CNT_W'(frame_moved);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_count <= '0;
+      desc_ready <= 1'b0;
+    end else begin
+      done_count <= done_next;
+      desc_ready <= done_next != '0;
+    end
+  end
 
   // The rewrite of the head frame is final once its computed fields arrive
   always_comb begin
-    desc_head.corr_en = fix_head.corr_en;
+    desc_head.corr_en = note_head.wide && fix_head.corr_en;
     desc_head.ts_en   = note_head.ts_en;
     desc_head.csum_en = note_head.csum_en;
     desc_head.off_idx = note_head.off_idx;
@@ -195,6 +245,7 @@ module gq_tx_pipe
   assign move = hold_valid && out_free && may_leave;
   assign hold_move = move;
   assign frame_moved = move && hold_beat.last;
+  assign wide_moved = frame_moved && note_head.wide;
 
   // Each stage takes a beat when it is empty or its own beat moves on
   assign hold_free = !hold_valid || move;
@@ -292,8 +343,8 @@ module gq_tx_pipe
       info_q.cls      <= note_head.cls;
       info_q.two_step <= note_head.two_step;
       info_q.domain   <= note_head.domain;
-      info_q.seq_id   <= note_head.seq_id;
-      info_q.src_port <= note_head.src_port;
+      info_q.seq_id   <= note_head.wide ? key_head.seq_id : '0;
+      info_q.src_port <= note_head.wide ? key_head.src_port : '0;
       info_q.corr     <= fix_head.corr;
       info_q.ts_req   <= note_head.ts_req;
     end

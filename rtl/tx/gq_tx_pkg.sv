@@ -28,12 +28,17 @@ package gq_tx_pkg;
   localparam int unsigned TX_SPAN = 2;
 
   // A frame stays in the pipe queues until its last beat moves to the output
-  // register. Until then it keeps a beat in stages 0 to D_TX - 2 or in the skid
-  // beat, unless it is the only frame queued, so D_TX entries are enough. The
+  // register. Until then it keeps a beat in RAM, the read stage or the hold
+  // stage, unless it is the only frame queued, so D_TX entries are enough. The
   // frame queue covers the parse of one-beat frames at full rate with one spare.
   localparam int unsigned FRAME_Q_DEPTH = PARSE_LAT + 2;
   localparam int unsigned DESC_Q_DEPTH = D_TX;
   localparam int unsigned QUEUE_CNT_W = $clog2(DESC_Q_DEPTH + 1);
+
+  // Only frames of two beats or more can be rewritten or carry a sequenceId or
+  // port identity. Each such frame but the head and the newest keeps two beats
+  // ahead of the output register, so (D_TX + 2) / 2 entries are enough for them.
+  localparam int unsigned WIDE_Q_DEPTH = (D_TX + 2) / 2;
 
   localparam logic [63:0] CORR_MAX = 64'h7FFF_FFFF_FFFF_FFFF;
   localparam logic [63:0] CORR_MIN = 64'h8000_0000_0000_0000;
@@ -82,16 +87,21 @@ package gq_tx_pkg;
 
   // Parse facts of one frame, queued when its parse result arrives
   typedef struct packed {
+    logic                 wide;
     logic                 ts_en;
     logic                 csum_en;
     logic [OFF_IDX_W-1:0] off_idx;
     gq_tx_class_t         cls;
     logic                 two_step;
     logic [7:0]           domain;
-    logic [15:0]          seq_id;
-    logic [79:0]          src_port;
     logic                 ts_req;
   } gq_tx_note_t;
+
+  // Key fields of a frame of two beats or more, queued with its note
+  typedef struct packed {
+    logic [15:0] seq_id;
+    logic [79:0] src_port;
+  } gq_tx_key_t;
 
   // Computed fields of one frame, queued when the compute stages finish
   typedef struct packed {

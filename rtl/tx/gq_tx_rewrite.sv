@@ -8,14 +8,18 @@ module gq_tx_rewrite
     input  logic                rst_n,
     input  logic                frame_push,
     input  gq_tx_frame_t        frame_info,
+    input  logic                frame_wide,
     input  logic                parse_valid,
     input  gq_parse_t           parse,
     input  logic         [63:0] delay_asym,
     output logic                tpl_parse_valid,
     output logic                note_push,
     output gq_tx_note_t         note,
+    output logic                key_push,
+    output gq_tx_key_t          key,
     output logic                fix_push,
     output gq_tx_fix_t          fix,
+    output logic                fix_wide,
     output logic                frame_full,
     output logic                frame_empty,
     output logic                operand_stale
@@ -24,6 +28,7 @@ module gq_tx_rewrite
   // Frame facts that wait for the parse result
   typedef struct packed {
     logic               tmpl;
+    logic               wide;
     logic               inj;
     logic               ts_req;
     logic               ts_write;
@@ -48,6 +53,7 @@ module gq_tx_rewrite
 
   always_comb begin
     pending.tmpl     = frame_info.tmpl;
+    pending.wide     = frame_wide;
     pending.inj      = frame_info.inj;
     pending.ts_req   = frame_info.ts_req;
     pending.ts_write = frame_info.ts_write;
@@ -130,6 +136,7 @@ module gq_tx_rewrite
   assign note_push = parse_valid && !head.tmpl;
 
   always_comb begin
+    note.wide          = head.wide;
     note.ts_en         = ts_en;
     note.csum_en       = csum_en;
     note.off_idx       = parse.ptp_off[6:2];
@@ -138,17 +145,24 @@ module gq_tx_rewrite
     note.cls.msg_type  = parse.cls.msg_type;
     note.two_step      = parse.flags[FLAG_TWO_STEP];
     note.domain        = parse.domain;
-    note.seq_id        = parse.seq_id;
-    note.src_port      = parse.src_port;
     note.ts_req        = head.ts_req;
   end
 
+  // Queue the key fields of frames of two beats or more
+  assign key_push     = note_push && head.wide;
+  assign key.seq_id   = parse.seq_id;
+  assign key.src_port = parse.src_port;
+
   typedef struct packed {
+    logic        wide;
     logic        corr_en;
     logic [31:0] corr_hi;
   } s1_keep_t;
 
-  typedef struct packed {logic corr_en;} s2_keep_t;
+  typedef struct packed {
+    logic wide;
+    logic corr_en;
+  } s2_keep_t;
 
   logic            s1_valid;
   s1_keep_t        s1_keep;
@@ -163,6 +177,7 @@ module gq_tx_rewrite
 
   always_ff @(posedge clk) begin
     if (parse_valid) begin
+      s1_keep.wide    <= head.wide;
       s1_keep.corr_en <= corr_en;
       s1_keep.corr_hi <= parse.corr[63:32];
       s1_lo           <= lo_add[31:0];
@@ -193,6 +208,7 @@ module gq_tx_rewrite
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
+      s2_keep.wide    <= s1_keep.wide;
       s2_keep.corr_en <= s1_keep.corr_en;
       s2_lo           <= s1_lo;
       s2_hi           <= hi_add;
@@ -224,6 +240,7 @@ module gq_tx_rewrite
   end
 
   assign fix_push = s2_valid;
+  assign fix_wide = s2_keep.wide;
 
   logic unused_parse;
   assign unused_parse = ^{parse.version, parse.req_port, parse.flags, parse.csum_off,
