@@ -6,7 +6,7 @@ the requirements and the plan. They worked concrete cases through the plan
 and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
-cover it. R3-1 to R3-4 were found after the RTL was written, R3-1 by a
+cover it. R3-1 to R3-5 were found after the RTL was written, R3-1 by a
 review of the landed design and the others during the design work. For each,
 the specification and the reference model were changed together, and the RTL
 where it was at fault. Every test named here runs in ``make test``, and the
@@ -189,3 +189,19 @@ synthesis run is ``make synth``.
        last beats of 32 frames are held is discarded whole and counted, as
        at the beat limit.
      - ``frm_rx_frame_limit``, ``frm_rx_overflow``
+   * - R3-5
+     - The egress unit kept the beats of its rewrite pipe, and the timestamp,
+       key and computed fields of every frame in the pipe, in flops. It
+       synthesized to 43,599 cells, too many to lay out whole next to the
+       other layouts on the 24 GB machine.
+     - medium
+     - The pipe beats sit in a 64 x 256 RAM (four ``fakeregfile_64x64``),
+       read no earlier than ``D_TX`` - 3 cycles after acceptance and then
+       through a read stage, a hold stage and the output register. Room,
+       bubbles and latency follow the stage pipe that it replaces. Only
+       frames of two beats or more queue a timestamp, key and computed
+       fields, five deep, because a one-beat frame is never rewritten and
+       its sequenceId and port identity parse as zero.
+     - fixed-latency check in every frame test, ``frm_tx_gaps``,
+       ``frm_b2b_sync6``, ``frm_b2b_l2``, the queue and read-age assertions
+       of ``gq_tx_chk``, ``make synth``

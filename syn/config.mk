@@ -34,9 +34,8 @@ export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -DGQ_RAM_MACROS
 export ADDER_MAP_FILE :=
 
-# Raise the memory limit for two arrays that are not RAMs. Yosys infers the
-# servo program table (256 x 37) as a ROM and the tx rewrite pipe stages
-# (16 x 293) as a memory, and both become logic and flops. Every RAM goes
+# Raise the memory limit for an array that is not a RAM. Yosys infers the
+# servo program table (256 x 37) as a ROM, which becomes logic. Every RAM goes
 # through gq_ram_1r1w, which maps arrays over 4,096 bits to the macros, and
 # report.py flags a wrapper array over 4,096 bits that stays in flops.
 export SYNTH_MEMORY_MAX_BITS = 10000

@@ -148,7 +148,8 @@ was.
 | Synthesized netlist from unknown state in Icarus, before the area changes | controls known after reset, one test passes | passes | `make synth-gl` |
 
 The per-unit table of `make synth` was taken before the area changes of this
-version. Each unit is synthesized alone through its block.
+version, except the gq_tx row, which was measured after them. Each unit is
+synthesized alone through its block, and the area includes the RAM macros.
 
 | Unit | Cells | Flops | Area | RAM macros |
 | --- | --- | --- | --- | --- |
@@ -156,7 +157,7 @@ version. Each unit is synthesized alone through its block.
 | gq_servo | 44,962 | 5,588 | 5,793 um² | 0 |
 | gq_tod | 17,985 | 4,530 | 2,949 um² | 0 |
 | gq_rx | 19,049 | 4,793 | 4,700 um² | 7 |
-| gq_tx | 54,781 | 12,536 | 8,380 um² | 0 |
+| gq_tx | 30,816 | 6,893 | 5,687 um² | 4 |
 | gq_match | 99,754 | 18,650 | 15,094 um² | 3 |
 | gq_regs | 51,245 | 8,902 | 7,927 um² | 4 |
 
@@ -176,12 +177,16 @@ this version.
   beat RAM fits five RAM macros instead of seven. The rx frame FIFO holds
   about 3,000 flop bits, more than the two macros it replaces, and the match
   store's CAM keys and request FIFOs, the largest flop storage left, are
-  unchanged in size. The figures of these changes have not been measured
-  with `make synth`.
-- Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
-  (about 100,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
-  before the area changes) need reduced sizes or more memory than the 24 GB
-  of the machine here, and gq_tx and gq_regs have no size parameter yet.
+  unchanged in size. The egress rewrite pipe keeps its beats in four RAM
+  macros, and only frames of two beats or more queue their timestamp, key
+  and computed fields. The egress parser, shared in design with the ingress
+  path, is now about a third of gq_tx. Only the gq_tx figures of these
+  changes have been measured, with the unit synthesis of `make synth`.
+- Layout: gq_servo, gq_tod, gq_rx and gq_tx have not been laid out yet.
+  gq_tx now synthesizes to about 31,000 cells and can be laid out whole.
+  gq_match (about 100,000 cells) and gq_regs (about 51,000 cells before the
+  area changes) need reduced sizes or more memory than the 24 GB of the
+  machine here, and gq_regs has no size parameter yet.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
