@@ -44,7 +44,7 @@ module gq_tx_chk
     input logic                     note_ts_en,
     input logic                     note_csum_en,
     input logic                     parse_ptp,
-    input logic [               95:0] parse_key,
+    input logic [             95:0] parse_key,
     input logic                     key_push,
     input logic                     key_full,
     input logic                     fix_push,

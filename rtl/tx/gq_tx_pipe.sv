@@ -78,48 +78,48 @@ module gq_tx_pipe
     logic              err;
   } side_t;
 
-  logic        [      RING_W-1:0] wr_ptr;
-  logic        [      RING_W-1:0] rd_ptr;
-  logic        [      HELD_W-1:0] ram_count;
-  logic        [      HELD_W-1:0] held_count;
-  logic                           full_q;
-  logic        [  READ_AGE-2:0] young_q;
-  logic        [      HELD_W-1:0] young_count;
-  side_t                          side_q   [RING];
-  logic                           read_valid_q;
-  side_t                          read_side_q;
-  logic        [      DATA_W-1:0] read_data;
-  logic        [       IDX_W-1:0] next_idx_q;
-  gq_tx_beat_t                    out_q;
-  logic                           out_valid_q;
-  logic                           eligible;
-  logic                           read;
-  logic                           read_free;
-  logic                           hold_load;
-  logic                           hold_free;
-  logic                           out_free;
-  logic                           move;
-  logic                           may_leave;
-  logic                           first_q;
-  gq_tx_info_t                    info_q;
+  logic        [     RING_W-1:0] wr_ptr;
+  logic        [     RING_W-1:0] rd_ptr;
+  logic        [     HELD_W-1:0] ram_count;
+  logic        [     HELD_W-1:0] held_count;
+  logic                          full_q;
+  logic        [   READ_AGE-2:0] young_q;
+  logic        [     HELD_W-1:0] young_count;
+  side_t                         side_q         [RING];
+  logic                          read_valid_q;
+  side_t                         read_side_q;
+  logic        [     DATA_W-1:0] read_data;
+  logic        [      IDX_W-1:0] next_idx_q;
+  gq_tx_beat_t                   out_q;
+  logic                          out_valid_q;
+  logic                          eligible;
+  logic                          read;
+  logic                          read_free;
+  logic                          hold_load;
+  logic                          hold_free;
+  logic                          out_free;
+  logic                          move;
+  logic                          may_leave;
+  logic                          first_q;
+  gq_tx_info_t                   info_q;
 
   // Per-frame queues, pushed as each part becomes known and popped together
   // when the last beat moves to the output register. The timestamp, key and
   // computed fields are queued only for frames of two beats or more.
-  logic        [    SPAN_W-1:0] span_head_bits;
-  logic        [  PTP_TS_W-1:0] ts_head_bits;
-  logic        [    NOTE_W-1:0] note_head_bits;
-  logic        [     FRAME_KEY_W-1:0] key_head_bits;
-  logic        [     FIX_W-1:0] fix_head_bits;
-  logic        [WIDE_CNT_W-1:0] ts_total;
-  logic        [WIDE_CNT_W-1:0] key_total;
-  logic        [WIDE_CNT_W-1:0] fix_total;
-  gq_tx_span_t                  span_head;
-  gq_tx_note_t                  note_head;
-  gq_tx_key_t                   key_head;
-  gq_tx_fix_t                   fix_head;
-  logic                         frame_moved;
-  logic                         wide_moved;
+  logic        [     SPAN_W-1:0] span_head_bits;
+  logic        [   PTP_TS_W-1:0] ts_head_bits;
+  logic        [     NOTE_W-1:0] note_head_bits;
+  logic        [FRAME_KEY_W-1:0] key_head_bits;
+  logic        [      FIX_W-1:0] fix_head_bits;
+  logic        [ WIDE_CNT_W-1:0] ts_total;
+  logic        [ WIDE_CNT_W-1:0] key_total;
+  logic        [ WIDE_CNT_W-1:0] fix_total;
+  gq_tx_span_t                   span_head;
+  gq_tx_note_t                   note_head;
+  gq_tx_key_t                    key_head;
+  gq_tx_fix_t                    fix_head;
+  logic                          frame_moved;
+  logic                          wide_moved;
   logic        [QUEUE_CNT_W-1:0] done_next;
 
   gq_tx_hfifo #(
@@ -271,7 +271,12 @@ module gq_tx_pipe
   );
 
   always_ff @(posedge clk) begin
-    if (push) side_q[wr_ptr] <= '{last_byte: push_beat.last_byte, last: push_beat.last, err: push_beat.err};
+    if (push)
+      side_q[wr_ptr] <= '{
+          last_byte: push_beat.last_byte,
+          last: push_beat.last,
+          err: push_beat.err
+      };
     if (read) read_side_q <= side_q[rd_ptr];
   end
 
