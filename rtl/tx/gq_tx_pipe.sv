@@ -15,8 +15,11 @@ module gq_tx_pipe
     input  gq_ptp_ts_t                      ts,
     input  logic                            note_push,
     input  gq_tx_note_t                     note,
+    input  logic                            key_push,
+    input  gq_tx_key_t                      key,
     input  logic                            fix_push,
     input  gq_tx_fix_t                      fix,
+    input  logic                            fix_wide,
     output logic                            tx_out_tvalid,
     input  logic                            tx_out_tready,
     output logic        [       DATA_W-1:0] tx_out_tdata,
@@ -35,49 +38,89 @@ module gq_tx_pipe
     output logic                            span_ready,
     output logic                            ts_ready,
     output logic                            note_ready,
+    output logic                            key_ready,
+    output logic                            fix_ready,
     output logic                            span_full,
     output logic                            ts_full,
     output logic                            note_full,
+    output logic                            key_full,
     output logic                            fix_full,
     output logic        [  QUEUE_CNT_W-1:0] span_count,
     output logic        [  QUEUE_CNT_W-1:0] ts_count,
     output logic        [  QUEUE_CNT_W-1:0] note_count,
-    output logic        [  QUEUE_CNT_W-1:0] fix_count
+    output logic        [  QUEUE_CNT_W-1:0] key_count,
+    output logic        [  QUEUE_CNT_W-1:0] fix_count,
+    output logic        [  QUEUE_CNT_W-1:0] done_count
 );
 
-  localparam int unsigned STAGES = D_TX;
-  localparam int unsigned HOLD = STAGES - 2;
   localparam int unsigned SPAN_W = $bits(gq_tx_span_t);
   localparam int unsigned PTP_TS_W = $bits(gq_ptp_ts_t);
   localparam int unsigned NOTE_W = $bits(gq_tx_note_t);
+  localparam int unsigned FRAME_KEY_W = $bits(gq_tx_key_t);
   localparam int unsigned FIX_W = $bits(gq_tx_fix_t);
+  localparam int unsigned WIDE_CNT_W = $clog2(WIDE_Q_DEPTH + 1);
 
-  // Skid register, so that tx_in_tready comes from flops
-  logic                       skid_valid_q;
-  gq_tx_beat_t                skid_q;
+  // Beats wait in RAM, then in the read stage (the RAM output), the hold stage
+  // and the output register. A beat is read READ_AGE cycles after it is
+  // accepted at the earliest, so a gap-free frame takes exactly D_TX cycles.
+  localparam int unsigned READ_AGE = D_TX - 3;
+  localparam int unsigned HELD_MAX = D_TX;
+  localparam int unsigned RING = 16;
+  localparam int unsigned RING_W = $clog2(RING);
+  localparam int unsigned RAM_DEPTH = 64;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned HELD_W = $clog2(HELD_MAX + 1);
 
-  // Beat stages, the last one drives tx_out
-  logic        [  STAGES-1:0] valid_q;
-  gq_tx_beat_t                beat_q         [STAGES];
-  logic        [  STAGES-1:0] free;
-  gq_tx_beat_t                in_beat;
-  logic                       in_valid;
-  logic                       out_free;
-  logic                       move;
-  logic                       may_leave;
-  logic                       first_q;
-  gq_tx_info_t                info_q;
+  // Beat flags kept beside the RAM
+  typedef struct packed {
+    logic [BYTE_W-1:0] last_byte;
+    logic              last;
+    logic              err;
+  } side_t;
+
+  logic        [     RING_W-1:0] wr_ptr;
+  logic        [     RING_W-1:0] rd_ptr;
+  logic        [     HELD_W-1:0] ram_count;
+  logic        [     HELD_W-1:0] held_count;
+  logic                          full_q;
+  logic        [   READ_AGE-2:0] young_q;
+  logic        [     HELD_W-1:0] young_count;
+  side_t                         side_q         [RING];
+  logic                          read_valid_q;
+  side_t                         read_side_q;
+  logic        [     DATA_W-1:0] read_data;
+  logic        [      IDX_W-1:0] next_idx_q;
+  gq_tx_beat_t                   out_q;
+  logic                          out_valid_q;
+  logic                          eligible;
+  logic                          read;
+  logic                          read_free;
+  logic                          hold_load;
+  logic                          hold_free;
+  logic                          out_free;
+  logic                          move;
+  logic                          may_leave;
+  logic                          first_q;
+  gq_tx_info_t                   info_q;
 
   // Per-frame queues, pushed as each part becomes known and popped together
-  // when the last beat moves to the output register
-  logic        [  SPAN_W-1:0] span_head_bits;
-  logic        [PTP_TS_W-1:0] ts_head_bits;
-  logic        [  NOTE_W-1:0] note_head_bits;
-  logic        [   FIX_W-1:0] fix_head_bits;
-  gq_tx_span_t                span_head;
-  gq_tx_note_t                note_head;
-  gq_tx_fix_t                 fix_head;
-  logic                       frame_moved;
+  // when the last beat moves to the output register. The timestamp, key and
+  // computed fields are queued only for frames of two beats or more.
+  logic        [     SPAN_W-1:0] span_head_bits;
+  logic        [   PTP_TS_W-1:0] ts_head_bits;
+  logic        [     NOTE_W-1:0] note_head_bits;
+  logic        [FRAME_KEY_W-1:0] key_head_bits;
+  logic        [      FIX_W-1:0] fix_head_bits;
+  logic        [ WIDE_CNT_W-1:0] ts_total;
+  logic        [ WIDE_CNT_W-1:0] key_total;
+  logic        [ WIDE_CNT_W-1:0] fix_total;
+  gq_tx_span_t                   span_head;
+  gq_tx_note_t                   note_head;
+  gq_tx_key_t                    key_head;
+  gq_tx_fix_t                    fix_head;
+  logic                          frame_moved;
+  logic                          wide_moved;
+  logic        [QUEUE_CNT_W-1:0] done_next;
 
   gq_tx_hfifo #(
       .WIDTH(SPAN_W),
@@ -92,21 +135,6 @@ module gq_tx_pipe
       .head      (span_head_bits),
       .full      (span_full),
       .count     (span_count)
-  );
-
-  gq_tx_hfifo #(
-      .WIDTH(PTP_TS_W),
-      .DEPTH(DESC_Q_DEPTH - 1)
-  ) u_ts (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (ts_push),
-      .push_data (ts),
-      .pop       (frame_moved),
-      .head_valid(ts_ready),
-      .head      (ts_head_bits),
-      .full      (ts_full),
-      .count     (ts_count)
   );
 
   gq_tx_hfifo #(
@@ -125,27 +153,74 @@ module gq_tx_pipe
   );
 
   gq_tx_hfifo #(
+      .WIDTH(PTP_TS_W),
+      .DEPTH(WIDE_Q_DEPTH - 1)
+  ) u_ts (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ts_push),
+      .push_data (ts),
+      .pop       (wide_moved),
+      .head_valid(ts_ready),
+      .head      (ts_head_bits),
+      .full      (ts_full),
+      .count     (ts_total)
+  );
+
+  gq_tx_hfifo #(
+      .WIDTH(FRAME_KEY_W),
+      .DEPTH(WIDE_Q_DEPTH - 1)
+  ) u_key (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (key_push),
+      .push_data (key),
+      .pop       (wide_moved),
+      .head_valid(key_ready),
+      .head      (key_head_bits),
+      .full      (key_full),
+      .count     (key_total)
+  );
+
+  gq_tx_hfifo #(
       .WIDTH(FIX_W),
-      .DEPTH(DESC_Q_DEPTH - 1)
+      .DEPTH(WIDE_Q_DEPTH - 1)
   ) u_fix (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (fix_push),
+      .push      (fix_push && fix_wide),
       .push_data (fix),
-      .pop       (frame_moved),
-      .head_valid(desc_ready),
+      .pop       (wide_moved),
+      .head_valid(fix_ready),
       .head      (fix_head_bits),
       .full      (fix_full),
-      .count     (fix_count)
+      .count     (fix_total)
   );
 
+  assign ts_count  = QUEUE_CNT_W'(ts_total);
+  assign key_count = QUEUE_CNT_W'(key_total);
+  assign fix_count = QUEUE_CNT_W'(fix_total);
   assign span_head = gq_tx_span_t'(span_head_bits);
   assign note_head = gq_tx_note_t'(note_head_bits);
+  assign key_head  = gq_tx_key_t'(key_head_bits);
   assign fix_head  = gq_tx_fix_t'(fix_head_bits);
+
+  // Count the frames whose compute stages have finished
+  assign done_next = done_count + QUEUE_CNT_W'(fix_push) - QUEUE_CNT_W'(frame_moved);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_count <= '0;
+      desc_ready <= 1'b0;
+    end else begin
+      done_count <= done_next;
+      desc_ready <= done_next != '0;
+    end
+  end
 
   // The rewrite of the head frame is final once its computed fields arrive
   always_comb begin
-    desc_head.corr_en = fix_head.corr_en;
+    desc_head.corr_en = note_head.wide && fix_head.corr_en;
     desc_head.ts_en   = note_head.ts_en;
     desc_head.csum_en = note_head.csum_en;
     desc_head.off_idx = note_head.off_idx;
@@ -154,27 +229,87 @@ module gq_tx_pipe
     desc_head.corr    = fix_head.corr;
   end
 
+  // Count the beats of the last READ_AGE - 1 cycles, which may not be read yet
+  always_ff @(posedge clk) begin
+    if (!rst_n) young_q <= '0;
+    else young_q <= {young_q[READ_AGE-3:0], push};
+  end
+
+  assign young_count = HELD_W'($countones(young_q));
+
   // A beat ahead of the first changed beat leaves without waiting for the parse.
   // The last beat always waits, because the frame events need the parse result.
-  assign hold_valid = valid_q[HOLD];
-  assign hold_beat = beat_q[HOLD];
   assign may_leave = desc_ready
       || (span_ready && !hold_beat.last && (!span_head.may || hold_beat.idx < span_head.first));
-  assign out_free = !valid_q[STAGES-1] || tx_out_tready;
+  assign out_free = !out_valid_q || tx_out_tready;
   assign move = hold_valid && out_free && may_leave;
   assign hold_move = move;
   assign frame_moved = move && hold_beat.last;
+  assign wide_moved = frame_moved && note_head.wide;
 
-  // A stage is free at the end of the cycle when it is empty or its beat moves on
-  always_comb begin
-    free[STAGES-1] = out_free;
-    free[HOLD] = !valid_q[HOLD] || move;
-    for (int s = int'(HOLD) - 1; s >= 0; s--) free[s] = !valid_q[s] || free[s+1];
+  // Each stage takes a beat when it is empty or its own beat moves on
+  assign hold_free = !hold_valid || move;
+  assign hold_load = read_valid_q && hold_free;
+  assign read_free = !read_valid_q || hold_free;
+  assign eligible = ram_count > young_count;
+  assign read = eligible && read_free;
+  assign room = !full_q;
+
+  // Beat data in RAM, flags in flops. Only the first RING words of the
+  // macro are used, 64 is its smallest depth.
+  gq_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (push),
+      .wr_addr(RAM_ADDR_W'(wr_ptr)),
+      .wr_data(push_beat.data),
+      .rd_en  (read),
+      .rd_addr(RAM_ADDR_W'(rd_ptr)),
+      .rd_data(read_data)
+  );
+
+  always_ff @(posedge clk) begin
+    if (push)
+      side_q[wr_ptr] <= '{
+          last_byte: push_beat.last_byte,
+          last: push_beat.last,
+          err: push_beat.err
+      };
+    if (read) read_side_q <= side_q[rd_ptr];
   end
 
-  assign room     = !skid_valid_q;
-  assign in_valid = skid_valid_q || push;
-  assign in_beat  = skid_valid_q ? skid_q : push_beat;
+  // Pointers, counts and stage valids
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr       <= '0;
+      rd_ptr       <= '0;
+      ram_count    <= '0;
+      held_count   <= '0;
+      full_q       <= 1'b0;
+      read_valid_q <= 1'b0;
+      hold_valid   <= 1'b0;
+      out_valid_q  <= 1'b0;
+      next_idx_q   <= '0;
+    end else begin
+      if (push) wr_ptr <= wr_ptr + 1'b1;
+      if (read) rd_ptr <= rd_ptr + 1'b1;
+      ram_count    <= ram_count + HELD_W'(push) - HELD_W'(read);
+      held_count   <= held_count + HELD_W'(push) - HELD_W'(move);
+      full_q       <= held_count + HELD_W'(push) - HELD_W'(move) == HELD_W'(HELD_MAX);
+      read_valid_q <= read || (read_valid_q && !hold_load);
+      hold_valid   <= hold_load || (hold_valid && !move);
+      if (out_free) out_valid_q <= move;
+      if (hold_load) begin
+        next_idx_q <= read_side_q.last ? '0 : (next_idx_q == IDX_MAX ? IDX_MAX : next_idx_q + 1'b1);
+      end
+    end
+  end
+
+  // The read side counts its own beat positions
+  logic unused_idx;
+  assign unused_idx = ^push_beat.idx;
 
   // Patch the beat that moves into the output register
   logic [DATA_W-1:0] patched;
@@ -187,31 +322,18 @@ module gq_tx_pipe
       .data_out(patched)
   );
 
-  // Advance the stages
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_valid_q <= 1'b0;
-      valid_q      <= '0;
-    end else begin
-      skid_valid_q <= (skid_valid_q || push) && !free[0];
-      if (free[0]) valid_q[0] <= in_valid;
-      for (int s = 1; s <= int'(HOLD); s++) begin
-        if (free[s]) valid_q[s] <= valid_q[s-1];
-      end
-      if (out_free) valid_q[STAGES-1] <= move;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push && !free[0]) skid_q <= push_beat;
-    if (free[0]) beat_q[0] <= in_beat;
-    for (int s = 1; s <= int'(HOLD); s++) begin
-      if (free[s]) beat_q[s] <= beat_q[s-1];
+    if (hold_load) begin
+      hold_beat.data      <= read_data;
+      hold_beat.last_byte <= read_side_q.last_byte;
+      hold_beat.last      <= read_side_q.last;
+      hold_beat.err       <= read_side_q.err;
+      hold_beat.idx       <= next_idx_q;
     end
     if (move) begin
-      beat_q[STAGES-1]      <= hold_beat;
-      beat_q[STAGES-1].data <= patched;
-      beat_q[STAGES-1].err  <= hold_beat.last && (hold_beat.err || first_q);
+      out_q      <= hold_beat;
+      out_q.data <= patched;
+      out_q.err  <= hold_beat.last && (hold_beat.err || first_q);
     end
   end
 
@@ -226,8 +348,8 @@ module gq_tx_pipe
       info_q.cls      <= note_head.cls;
       info_q.two_step <= note_head.two_step;
       info_q.domain   <= note_head.domain;
-      info_q.seq_id   <= note_head.seq_id;
-      info_q.src_port <= note_head.src_port;
+      info_q.seq_id   <= note_head.wide ? key_head.seq_id : '0;
+      info_q.src_port <= note_head.wide ? key_head.src_port : '0;
       info_q.corr     <= fix_head.corr;
       info_q.ts_req   <= note_head.ts_req;
     end
@@ -235,16 +357,16 @@ module gq_tx_pipe
 
   // Output port
   // Drop valid at once in reset, so the MAC takes no beat at the resetting edge
-  assign tx_out_tvalid = rst_n && valid_q[STAGES-1];
-  assign tx_out_tdata  = beat_q[STAGES-1].data;
-  assign tx_out_tkeep  = last_byte_keep(beat_q[STAGES-1].last_byte);
+  assign tx_out_tvalid = rst_n && out_valid_q;
+  assign tx_out_tdata  = out_q.data;
+  assign tx_out_tkeep  = last_byte_keep(out_q.last_byte);
   // Gate the flags with valid, because the output stage data flops have no reset
-  assign tx_out_tlast  = tx_out_tvalid && beat_q[STAGES-1].last;
-  assign tx_out_tuser  = TX_OUT_USER_W'(tx_out_tvalid && beat_q[STAGES-1].err);
+  assign tx_out_tlast  = tx_out_tvalid && out_q.last;
+  assign tx_out_tuser  = TX_OUT_USER_W'(tx_out_tvalid && out_q.err);
 
-  assign start         = tx_out_tvalid && tx_out_tready && beat_q[STAGES-1].idx == '0;
+  assign start         = tx_out_tvalid && tx_out_tready && out_q.idx == '0;
   assign done          = tx_out_tvalid && tx_out_tready && tx_out_tlast;
-  assign done_err      = beat_q[STAGES-1].err;
+  assign done_err      = out_q.err;
   assign done_info     = info_q;
 
 endmodule
