@@ -566,8 +566,8 @@ Match store
 
 The match store is checked with its own harness, ``formal/gq_match_fv.sv``.
 It places ``gq_match`` as built, with its request FIFOs (8, 8 and 16
-requests), arbiter, compare pipeline, age-out logic, data RAM and outcome
-stages, and sets only the ``ENTRIES`` parameter. The proofs run at 4 entries,
+requests), payload buffers, arbiter, compare pipeline, age-out logic, data
+RAM, key copy and outcome stages, and sets only the ``ENTRIES`` parameter. The proofs run at 4 entries,
 and a bounded run checks the full 64 entries. The harness drives the
 requests, the role and the reset freely under these assumptions:
 
@@ -585,13 +585,15 @@ requests, the role and the reset freely under these assumptions:
 - The configuration is fixed except the role, with ``AGE_TICK`` and
   ``AGE_LIMIT`` below 4, so entries age out within a few cycles.
 
-The properties are split over five runs. The ``entries`` run proves the
-entry properties with the data RAM's read data and the outcome stages left
-free, because neither can change an entry. The ``slots`` run assumes the four
-entry properties, which ``entries`` proves on the same harness. The
-``outputs`` and ``order`` runs leave the data RAM's read data, the key
-compare and the age-out logic free, because every outcome that they can
-select is allowed for the request. The ``order`` run is bounded, for the
+The properties are split over five runs. Every run leaves the read data of
+the two payload buffers and of the key copy free, because the payload and the
+key of an age-out record never steer the store, and a template's slot travels
+with the request. The ``entries`` run proves the entry properties with the
+data RAM's read data and the outcome stages left free, because neither can
+change an entry. The ``slots`` run assumes the four entry properties, which
+``entries`` proves on the same harness. The ``outputs`` and ``order`` runs
+leave the data RAM's read data, the key compare and the age-out logic free,
+because every outcome that they can select is allowed for the request. The ``order`` run is bounded, for the
 reason given under Limits. The ``full`` run checks the entry properties on
 the 64-entry store, as ``entries`` does at 4.
 

@@ -18,8 +18,17 @@ entries: read_slang --no-implicit-memories -G ENTRIES=4 -G CHECK=0 --top gq_matc
 slots: read_slang --no-implicit-memories -G ENTRIES=4 -G CHECK=1 --top gq_match_fv gq_pkg.sv gq_cfg_if.sv gq_mreq_if.sv gq_job_if.sv gq_meas_if.sv gq_evt_if.sv gq_match_pkg.sv gq_ram_1r1w.sv gq_fifo.sv gq_match_arb.sv gq_match_cam.sv gq_match_age.sv gq_match_out.sv gq_match.sv gq_match_fv.sv
 outputs: read_slang --no-implicit-memories -G ENTRIES=4 -G CHECK=2 --top gq_match_fv gq_pkg.sv gq_cfg_if.sv gq_mreq_if.sv gq_job_if.sv gq_meas_if.sv gq_evt_if.sv gq_match_pkg.sv gq_ram_1r1w.sv gq_fifo.sv gq_match_arb.sv gq_match_cam.sv gq_match_age.sv gq_match_out.sv gq_match.sv gq_match_fv.sv
 entries: cutpoint gq_match_fv/u_dut.u_data.rd_data
+entries: cutpoint gq_match_fv/u_dut.u_rx_load.rd_data
+entries: cutpoint gq_match_fv/u_dut.u_tx_load.rd_data
+entries: cutpoint gq_match_fv/u_dut.u_key_copy.rd_data
 entries: cutpoint gq_match_fv/w:u_dut.u_out.*
+slots: cutpoint gq_match_fv/u_dut.u_rx_load.rd_data
+slots: cutpoint gq_match_fv/u_dut.u_tx_load.rd_data
+slots: cutpoint gq_match_fv/u_dut.u_key_copy.rd_data
 outputs: cutpoint gq_match_fv/u_dut.u_data.rd_data
+outputs: cutpoint gq_match_fv/u_dut.u_rx_load.rd_data
+outputs: cutpoint gq_match_fv/u_dut.u_tx_load.rd_data
+outputs: cutpoint gq_match_fv/u_dut.u_key_copy.rd_data
 outputs: cutpoint gq_match_fv/w:u_dut.u_cam.*
 outputs: cutpoint gq_match_fv/w:u_dut.u_age.*
 prep -top gq_match_fv

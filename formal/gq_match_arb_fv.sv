@@ -26,6 +26,8 @@ module gq_match_arb_fv
   logic       [REQUESTERS-2:0] fifo_push;
   logic       [REQUESTERS-2:0] fifo_full;
   logic       [           4:0] fifo_count    [REQUESTERS-1];
+  logic       [PAYLOAD_AW-1:0] rx_load_addr;
+  logic       [PAYLOAD_AW-1:0] tx_load_addr;
   logic       [REQUESTERS-1:0] waiting;
   logic       [REQUESTERS-1:0] served;
   logic       [           2:0] wait_q        [  REQUESTERS];
@@ -34,23 +36,25 @@ module gq_match_arb_fv
   logic                        rr_ok;
 
   gq_match_arb u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rx_valid  (rx_valid),
-      .rx_req    (rx_req),
-      .tx_valid  (tx_valid),
-      .tx_req    (tx_req),
-      .fup_valid (fup_valid),
-      .fup_key   (fup_key),
-      .fup_slot  (fup_slot),
-      .age_valid (age_valid),
-      .age_index (age_index),
-      .age_gen   (age_gen),
-      .age_grant (age_grant),
-      .cmd_b     (cmd_b),
-      .fifo_push (fifo_push),
-      .fifo_full (fifo_full),
-      .fifo_count(fifo_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rx_valid    (rx_valid),
+      .rx_req      (rx_req),
+      .tx_valid    (tx_valid),
+      .tx_req      (tx_req),
+      .fup_valid   (fup_valid),
+      .fup_key     (fup_key),
+      .fup_slot    (fup_slot),
+      .age_valid   (age_valid),
+      .age_index   (age_index),
+      .age_gen     (age_gen),
+      .age_grant   (age_grant),
+      .cmd_b       (cmd_b),
+      .fifo_push   (fifo_push),
+      .fifo_full   (fifo_full),
+      .fifo_count  (fifo_count),
+      .rx_load_addr(rx_load_addr),
+      .tx_load_addr(tx_load_addr)
   );
 
   // Start in reset

@@ -36,15 +36,25 @@ module gq_match
     return INDEX_W'(encode64(STORE_ENTRIES'(onehot)));
   endfunction
 
+  // Payload of an ingress or egress request
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic gq_mload_t request_load(gq_mreq_t req);
+    gq_mload_t load;
+    load.epoch      = req.epoch;
+    load.time_field = (req.op == OP_LOOKUP) ? TS_W'(req.body_ts) : req.ts;
+    load.corr       = req.corr;
+    return load;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   gq_missue_t                  cmd_b;
   gq_mcmd_t                    cmd_c;
   gq_mcmd_t                    cmd_d;
-  gq_mpay_t                    pay_d;
   gq_mpay_t                    pay_e;
-  // Read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic       [REQUESTERS-2:0] fifo_push;
   logic       [REQUESTERS-2:0] fifo_full;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       [           4:0] fifo_count      [REQUESTERS-1];
   gq_mreq_t                    fup_other;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -65,6 +75,13 @@ module gq_match
   logic       [   INDEX_W-1:0] hit_index_pre_d;
   logic                        same_ahead_d;
   logic       [   INDEX_W-1:0] entry_d;
+  logic       [PAYLOAD_AW-1:0] rx_load_addr;
+  logic       [PAYLOAD_AW-1:0] tx_load_addr;
+  gq_mload_t                   rx_load_e;
+  gq_mload_t                   tx_load_e;
+  logic                        load_tx_e;
+  logic                        ts_valid_e;
+  logic       [           3:0] slot_e;
 
   // Entry state
   logic       [   ENTRIES-1:0] valid_q;
@@ -105,7 +122,8 @@ module gq_match
   logic                        tpl_e;
   logic       [   INDEX_W-1:0] index_e;
   gq_key_t                     key_e;
-  gq_key_t                     key_entry_d;
+  gq_key_t                     key_copy_e;
+  gq_key_t                     key_out_e;
   logic                        ram_wr_en;
   gq_mdata_t                   ram_wr_word;
   gq_mdata_t                   ram_rd_data;
@@ -124,23 +142,25 @@ module gq_match
 
   // Source FIFOs and arbiter
   gq_match_arb u_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rx_valid  (rx_req.valid),
-      .rx_req    (rx_req.req),
-      .tx_valid  (tx_req.valid),
-      .tx_req    (tx_req.req),
-      .fup_valid (fup_req.valid),
-      .fup_key   (fup_req.req.key),
-      .fup_slot  (fup_req.req.slot),
-      .age_valid (age_pick_valid),
-      .age_index (ENTRY_W'(age_pick_index)),
-      .age_gen   (age_pick_gen),
-      .age_grant (age_grant),
-      .cmd_b     (cmd_b),
-      .fifo_push (fifo_push),
-      .fifo_full (fifo_full),
-      .fifo_count(fifo_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rx_valid    (rx_req.valid),
+      .rx_req      (rx_req.req),
+      .tx_valid    (tx_req.valid),
+      .tx_req      (tx_req.req),
+      .fup_valid   (fup_req.valid),
+      .fup_key     (fup_req.req.key),
+      .fup_slot    (fup_req.req.slot),
+      .age_valid   (age_pick_valid),
+      .age_index   (ENTRY_W'(age_pick_index)),
+      .age_gen     (age_pick_gen),
+      .age_grant   (age_grant),
+      .cmd_b       (cmd_b),
+      .fifo_push   (fifo_push),
+      .fifo_full   (fifo_full),
+      .fifo_count  (fifo_count),
+      .rx_load_addr(rx_load_addr),
+      .tx_load_addr(tx_load_addr)
   );
 
   // Engine requests are templates and carry only a key and a slot
@@ -167,7 +187,6 @@ module gq_match
     cmd_c.req   <= cmd_b.word;
     cmd_d.index <= cmd_c.index;
     cmd_d.gen   <= cmd_c.gen;
-    key_entry_d <= key_q[INDEX_W'(cmd_c.index)];
     cmd_d.req   <= cmd_c.req;
   end
 
@@ -349,25 +368,74 @@ module gq_match
   end
 
   // Carry the decision to the RAM read stage
-  always_comb begin
-    pay_d.ts_valid   = cmd_d.req.ts_valid;
-    pay_d.epoch      = cmd_d.req.epoch;
-    pay_d.time_field = cmd_d.req.time_field;
-    pay_d.corr       = cmd_d.req.corr;
-    pay_d.slot       = cmd_d.req.slot;
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) outcome_e <= OUT_NONE;
     else outcome_e <= outcome_d;
   end
 
   always_ff @(posedge clk) begin
-    pay_e   <= pay_d;
-    index_e <= target_index;
-    tpl_e   <= (cmd_d.req.op == OP_TEMPLATE);
-    key_e   <= cmd_d.internal ? key_entry_d : cmd_d.req.key;
+    index_e    <= target_index;
+    tpl_e      <= (cmd_d.req.op == OP_TEMPLATE);
+    key_e      <= cmd_d.req.key;
+    ts_valid_e <= cmd_d.req.ts_valid;
+    slot_e     <= cmd_d.req.slot;
+    load_tx_e  <= cmd_d.req.load_tx;
   end
+
+  // Keep the payloads of the ingress and egress requests from their push to
+  // the read in the decision stage
+  gq_ram_1r1w #(
+      .WIDTH($bits(gq_mload_t)),
+      .DEPTH(PAYLOAD_DEPTH)
+  ) u_rx_load (
+      .clk    (clk),
+      .wr_en  (fifo_push[REQ_RX] && !fifo_full[REQ_RX]),
+      .wr_addr(rx_load_addr),
+      .wr_data(request_load(rx_req.req)),
+      .rd_en  (cmd_d.valid),
+      .rd_addr(cmd_d.req.load_addr),
+      .rd_data(rx_load_e)
+  );
+
+  gq_ram_1r1w #(
+      .WIDTH($bits(gq_mload_t)),
+      .DEPTH(PAYLOAD_DEPTH)
+  ) u_tx_load (
+      .clk    (clk),
+      .wr_en  (fifo_push[REQ_TX] && !fifo_full[REQ_TX]),
+      .wr_addr(tx_load_addr),
+      .wr_data(request_load(tx_req.req)),
+      .rd_en  (cmd_d.valid),
+      .rd_addr(cmd_d.req.load_addr),
+      .rd_data(tx_load_e)
+  );
+
+  always_comb begin
+    gq_mload_t load;
+    load             = load_tx_e ? tx_load_e : rx_load_e;
+    pay_e.ts_valid   = ts_valid_e;
+    pay_e.epoch      = load.epoch;
+    pay_e.time_field = load.time_field;
+    pay_e.corr       = load.corr;
+    pay_e.slot       = slot_e;
+  end
+
+  // Keep a copy of every key for the records of age-out outcomes, which read
+  // it by entry index
+  gq_ram_1r1w #(
+      .WIDTH($bits(gq_key_t)),
+      .DEPTH(ENTRIES)
+  ) u_key_copy (
+      .clk    (clk),
+      .wr_en  (outcome_e == OUT_ALLOC),
+      .wr_addr(index_e),
+      .wr_data(key_e),
+      .rd_en  (cmd_d.valid && cmd_d.internal),
+      .rd_addr(entry_d),
+      .rd_data(key_copy_e)
+  );
+
+  assign key_out_e = ((outcome_e == OUT_AGE_TS) || (outcome_e == OUT_AGE_TPL)) ? key_copy_e : key_e;
 
   // Write the entry data one stage after the decision
   assign ram_wr_en = (outcome_e == OUT_ALLOC) || (outcome_e == OUT_DUP_TS) ||
@@ -411,7 +479,7 @@ module gq_match
       .rst_n     (rst_n),
       .outcome_e (outcome_e),
       .req_e     (pay_e),
-      .key_e     (key_e),
+      .key_e     (key_out_e),
       .stored_e  (stored_e),
       .job_valid (job_valid),
       .job_data  (job_data),

@@ -20,7 +20,9 @@ module gq_match_arb
     output gq_missue_t                  cmd_b,
     output logic       [REQUESTERS-2:0] fifo_push,
     output logic       [REQUESTERS-2:0] fifo_full,
-    output logic       [           4:0] fifo_count[REQUESTERS-1]
+    output logic       [           4:0] fifo_count  [REQUESTERS-1],
+    output logic       [PAYLOAD_AW-1:0] rx_load_addr,
+    output logic       [PAYLOAD_AW-1:0] tx_load_addr
 );
 
   localparam int unsigned SOURCES = REQUESTERS - 1;
@@ -49,37 +51,45 @@ module gq_match_arb
   assign fifo_push[REQ_TX]  = tx_valid;
   assign fifo_push[REQ_FUP] = fup_valid;
 
-  // Pack the FIFO words. Ingress and egress requests carry no slot.
+  // Pack the FIFO words. The payload goes to the payload buffer word that
+  // the push takes.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic gq_msrc_t pack_source(gq_mreq_t req);
+  function automatic gq_msrc_t pack_source(gq_mreq_t req, logic [PAYLOAD_AW-1:0] addr);
     gq_msrc_t word;
-    word.op         = req.op;
-    word.key        = req.key;
-    word.ts_valid   = req.ts_valid;
-    word.epoch      = req.epoch;
-    word.time_field = (req.op == OP_LOOKUP) ? TS_W'(req.body_ts) : req.ts;
-    word.corr       = req.corr;
+    word.op        = req.op;
+    word.key       = req.key;
+    word.ts_valid  = req.ts_valid;
+    word.load_addr = addr;
     return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic gq_mlink_t widen_source(gq_msrc_t word);
+  function automatic gq_mlink_t widen_source(gq_msrc_t word, logic load_tx);
     gq_mlink_t link;
-    link.op         = word.op;
-    link.key        = word.key;
-    link.ts_valid   = word.ts_valid;
-    link.epoch      = word.epoch;
-    link.time_field = word.time_field;
-    link.corr       = word.corr;
-    link.slot       = '0;
+    link.op        = word.op;
+    link.key       = word.key;
+    link.ts_valid  = word.ts_valid;
+    link.slot      = '0;
+    link.load_tx   = load_tx;
+    link.load_addr = word.load_addr;
     return link;
   endfunction
 
-
-  assign rx_word       = pack_source(rx_req);
-  assign tx_word       = pack_source(tx_req);
+  assign rx_word       = pack_source(rx_req, rx_load_addr);
+  assign tx_word       = pack_source(tx_req, tx_load_addr);
   assign fup_word.key  = fup_key;
   assign fup_word.slot = fup_slot;
+
+  // Advance the payload buffer addresses with every accepted push
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_load_addr <= '0;
+      tx_load_addr <= '0;
+    end else begin
+      if (rx_valid && !fifo_full[REQ_RX]) rx_load_addr <= rx_load_addr + 1'b1;
+      if (tx_valid && !fifo_full[REQ_TX]) tx_load_addr <= tx_load_addr + 1'b1;
+    end
+  end
 
   // Source FIFOs
   gq_fifo #(
@@ -132,8 +142,8 @@ module gq_match_arb
   assign fifo_count[REQ_FUP] = 5'(fup_count);
 
   // Widen the heads to link words
-  assign head[REQ_RX] = widen_source(rx_head);
-  assign head[REQ_TX] = widen_source(tx_head);
+  assign head[REQ_RX] = widen_source(rx_head, 1'b0);
+  assign head[REQ_TX] = widen_source(tx_head, 1'b1);
 
   always_comb begin
     head[REQ_FUP]      = '0;

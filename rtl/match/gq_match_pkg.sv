@@ -22,27 +22,39 @@ package gq_match_pkg;
   localparam int unsigned LINK_FIFO_DEPTH = 8;
   localparam int unsigned FUP_FIFO_DEPTH = TEMPLATE_SLOTS;
 
-  // FIFO words. A lookup keeps its body timestamp in the time field, and an
-  // engine request is always a template.
-  typedef struct packed {
-    gq_op_e             op;
-    gq_key_t            key;
-    logic               ts_valid;
-    logic [EPOCH_W-1:0] epoch;
-    gq_ts_t             time_field;
-    logic [63:0]        corr;
-    logic [3:0]         slot;
-  } gq_mlink_t;
+  // Payload buffers of the ingress and egress requests. Twelve words would
+  // cover a request from its push to its read in the decision stage, but 64
+  // words map to the register-file macros.
+  localparam int unsigned PAYLOAD_DEPTH = 64;
+  localparam int unsigned PAYLOAD_AW = $clog2(PAYLOAD_DEPTH);
 
-  // Ingress and egress FIFO words, which never carry a template slot
+  // Request payload, read by the outcome stages only. A lookup keeps its body
+  // timestamp in the time field.
   typedef struct packed {
-    gq_op_e             op;
-    gq_key_t            key;
-    logic               ts_valid;
     logic [EPOCH_W-1:0] epoch;
     gq_ts_t             time_field;
     logic [63:0]        corr;
+  } gq_mload_t;
+
+  // Ingress and egress FIFO words, which carry no slot and leave their
+  // payload in the payload buffers
+  typedef struct packed {
+    gq_op_e                op;
+    gq_key_t               key;
+    logic                  ts_valid;
+    logic [PAYLOAD_AW-1:0] load_addr;
   } gq_msrc_t;
+
+  // Issued request. An engine request is always a template and has no
+  // payload.
+  typedef struct packed {
+    gq_op_e                op;
+    gq_key_t               key;
+    logic                  ts_valid;
+    logic [3:0]            slot;
+    logic                  load_tx;
+    logic [PAYLOAD_AW-1:0] load_addr;
+  } gq_mlink_t;
 
   typedef struct packed {
     gq_key_t    key;
@@ -57,7 +69,7 @@ package gq_match_pkg;
     gq_mlink_t          word;
   } gq_missue_t;
 
-  // Compare and decision stages keep the packed FIFO word
+  // Compare and decision stages keep the issued word
   typedef struct packed {
     logic               valid;
     logic               internal;
