@@ -6,7 +6,7 @@ the requirements and the plan. They worked concrete cases through the plan
 and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
-cover it. R3-1 to R3-4 were found after the RTL was written, R3-1 by a
+cover it. R3-1 to R3-5 were found after the RTL was written, R3-1 by a
 review of the landed design and the others during the design work. For each,
 the specification and the reference model were changed together, and the RTL
 where it was at fault. Every test named here runs in ``make test``, and the
@@ -189,3 +189,16 @@ synthesis run is ``make synth``.
        last beats of 32 frames are held is discarded whole and counted, as
        at the beat limit.
      - ``frm_rx_frame_limit``, ``frm_rx_overflow``
+   * - R3-5
+     - The match store keeps the payload of an ingress or egress request
+       (epoch, timestamp and correction) in a buffer written at the push and
+       read in the decision stage. With a buffer as deep as the 8-request
+       FIFO, a request that waits behind seven others is issued in cycle i
+       and read in cycle i + 3, but the push of cycle i + 1 has already
+       taken its word, so its outcome carries the payload of a later
+       request.
+     - high
+     - Each of the two payload buffers has 64 words and its address advances
+       only on a push that the FIFO accepts. At most 11 pushes can come
+       between a request's push and its read, so no word is reused early.
+     - ``match_fifo_bound``, ``match_rand_master``, ``match_rand_mix``

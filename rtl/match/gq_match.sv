@@ -57,6 +57,7 @@ module gq_match
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [           4:0] fifo_count      [REQUESTERS-1];
   gq_mreq_t                    fup_other;
+  gq_key_t                     key_q           [     ENTRIES];
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        age_pick_valid;
   logic                        age_grant;
@@ -64,7 +65,6 @@ module gq_match
   logic       [     GEN_W-1:0] age_pick_gen;
   logic       [     GEN_W-1:0] gen_q           [     ENTRIES];
   logic       [   ENTRIES-1:0] aged_q;
-  gq_key_t                     key_q           [     ENTRIES];
   gq_mclass_e                  entry_class     [     ENTRIES];
   logic       [   ENTRIES-1:0] hit_c;
   logic       [           2:0] same_ahead_c;

@@ -160,6 +160,17 @@ version. Each unit is synthesized alone through its block.
 | gq_match | 99,754 | 18,650 | 15,094 um² | 3 |
 | gq_regs | 51,245 | 8,902 | 7,927 um² | 4 |
 
+The match store was synthesized alone again before and after it moved its
+request payloads and the keys of its age-out records into RAM, with the unit
+step that `make synth` runs (the flow's `synth` target with
+`GQ_UNIT=gq_match`). The first row includes the earlier narrowing of its
+pipeline, so it differs from the table above.
+
+| gq_match | Cells | Flops | Area | RAM macros |
+| --- | --- | --- | --- | --- |
+| before the payload buffers | 98,959 | 18,152 | 14,879 um² | 3 |
+| with the payload buffers and key copy | 69,159 | 14,616 | 13,210 um² | 11 |
+
 ## Known issues
 
 Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
@@ -174,12 +185,15 @@ this version.
   counter's master path and the match store pipeline were narrowed, and the rx
   output buffer moved its frame sideband into a 32-entry frame FIFO, so its
   beat RAM fits five RAM macros instead of seven. The rx frame FIFO holds
-  about 3,000 flop bits, more than the two macros it replaces, and the match
-  store's CAM keys and request FIFOs, the largest flop storage left, are
-  unchanged in size. The figures of these changes have not been measured
-  with `make synth`.
+  about 3,000 flop bits, more than the two macros it replaces. The match
+  store's ingress and egress FIFOs hold only the operation, key and valid
+  bit of each request, and its payloads and age-out keys sit in RAM (see the
+  gq_match table above). Its CAM keys, the largest flop storage left, are
+  unchanged in size, because every request compares all 106 key bits with
+  every entry in one cycle. The other figures of these changes have not been
+  measured with `make synth`.
 - Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
-  (about 100,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
+  (about 69,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
   before the area changes) need reduced sizes or more memory than the 24 GB
   of the machine here, and gq_tx and gq_regs have no size parameter yet.
 - Set-time epoch: after a reset of the driver, software must copy
