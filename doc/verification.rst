@@ -695,30 +695,30 @@ slot that the specification names.
      - 4
      - proof, k = 3
      - pass
-     - 96 s
+     - 72 s
    * - ``slots``
      - 4
      - proof, k = 3
      - pass
-     - 77 s
+     - 61 s
    * - ``outputs``
      - 4
      - proof, k = 3
      - pass
-     - 20 s
+     - 14 s
    * - ``order``
      - 4
      - bounded, 8 cycles
      - pass
-     - 107 s
+     - 60 s
    * - ``full`` (entry properties only)
      - 64
      - bounded, 8 cycles
      - pass
-     - 122 s
+     - 112 s
 
 The times are the processor time of each run as ``time`` reports it. On a
-shared machine with about four runs per core, each run took 2 to 7 minutes.
+shared machine with about four runs per core, each run took 1 to 10 minutes.
 
 Each property was shown to fail with a fault applied to a copy of the RTL. The
 proofs do not pass on any of them. Where a short trace from reset exists, the

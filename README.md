@@ -179,7 +179,8 @@ this version.
 
 - Release: this version is not a release. Only gq_fup has been laid out, and
   `make synth` and `make synth-gl` were not run again after the area changes
-  below, so the synthesis figures above describe the design before them.
+  below, so the synthesis figures above describe the design before them,
+  except the gq_match table.
 - Area: the request and record storage was narrowed to the fields its
   readers use. The egress path, the event queue's source buffers, the time
   counter's master path and the match store pipeline were narrowed, and the rx
@@ -188,10 +189,13 @@ this version.
   about 3,000 flop bits, more than the two macros it replaces. The match
   store's ingress and egress FIFOs hold only the operation, key and valid
   bit of each request, and its payloads and age-out keys sit in RAM (see the
-  gq_match table above). Its CAM keys, the largest flop storage left, are
-  unchanged in size, because every request compares all 106 key bits with
-  every entry in one cycle. The other figures of these changes have not been
-  measured with `make synth`.
+  gq_match table above). Its CAM keys, the largest flop storage left, keep
+  all 106 bits in flops. Every request compares its whole key with every
+  entry, and all 64 entries can hold different port identities (Delay_Req
+  from 64 ports), so a narrower tag or a shared table of port identities
+  would either save nothing in the worst case or need a search of a RAM.
+  The other figures of these changes have not been measured with
+  `make synth`.
 - Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
   (about 69,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
   before the area changes) need reduced sizes or more memory than the 24 GB
