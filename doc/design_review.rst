@@ -201,4 +201,4 @@ synthesis run is ``make synth``.
      - Each of the two payload buffers has 64 words and its address advances
        only on a push that the FIFO accepts. At most 11 pushes can come
        between a request's push and its read, so no word is reused early.
-     - ``match_fifo_bound``, ``match_rand_master``, ``match_rand_mix``
+     - ``match_payload_bound``

@@ -1822,6 +1822,7 @@ package gq_match_unit_pkg;
         "match_arbiter": t_arbiter();
         "match_flush_slots": t_flush_slots();
         "match_fifo_bound": t_fifo_bound();
+        "match_payload_bound": t_payload_bound();
         "match_stale_flush": t_stale_flush();
         "match_role_flush": t_role_flush();
         "match_flush_rate": t_flush_rate();
@@ -3263,6 +3264,60 @@ package gq_match_unit_pkg;
                            kt
                        )
                        ));
+    endtask
+
+    // Keep the ingress and egress FIFOs full of requests whose payload shows
+    // in their outcomes, so that many pushes come between a push and its read
+    task t_payload_bound();
+      gq_key_t kt;
+      gq_key_t k_rx[$];
+      gq_key_t k_tx[$];
+      int unsigned n_rx;
+      int unsigned n_tx;
+      int unsigned n_meas;
+      int unsigned n_ts;
+      int slot;
+      start(ROLE_SLAVE);
+      kt = env.key(CLS_SYNC_TX, 1, 1, 16'hD80);
+      n_rx = 0;
+      n_tx = 0;
+      sb.keep_log = 1'b1;
+
+      // Insert and look up on ingress, insert each key twice on egress
+      for (int i = 0; i < 600; i++) begin
+        if (env.can_present(SRC_RX)) begin
+          if (n_rx % 2 == 0) begin
+            k_rx.push_back(env.key(CLS_SYNC_RX, (n_rx / 2) & 1, 0, 16'(16'hD00 + n_rx / 2)));
+            env.present(SRC_RX, env.insert(k_rx[$]));
+          end else begin
+            env.present(SRC_RX, env.lookup(k_rx.pop_front()));
+          end
+          n_rx++;
+        end
+        if (env.can_present(SRC_TX)) begin
+          if (n_tx % 2 == 0) begin
+            k_tx.push_back(env.key(CLS_DREQ_TX, 0, n_tx & 1, 16'(16'hE00 + n_tx / 2)));
+          end
+          env.present(SRC_TX, env.insert(k_tx[$]));
+          n_tx++;
+        end
+        slot = env.lowest_free_slot();
+        if (slot >= 0) env.present(SRC_FUP, env.tmpl(kt, slot));
+        env.step();
+      end
+      gq_report::info($sformatf(
+                      "presented %0d ingress and %0d egress requests at the bound", n_rx, n_tx));
+      idle(100);
+
+      // Count the outcomes that carry a request payload
+      n_meas = 0;
+      n_ts   = 0;
+      foreach (sb.out_log[c]) begin
+        if (sb.out_log[c].meas_valid) n_meas++;
+        if (sb.out_log[c].evt_valid && sb.out_log[c].rec.ts_valid) n_ts++;
+      end
+      gq_report::info($sformatf("%0d measurements and %0d timestamp records", n_meas, n_ts));
+      gq_report::check(n_meas > 50 && n_ts > 50, "too few outcomes carry a request payload");
     endtask
 
     // Random mixes
