@@ -192,13 +192,15 @@ synthesis run is ``make synth``.
    * - R3-5
      - The match store keeps the payload of an ingress or egress request
        (epoch, timestamp and correction) in a buffer written at the push and
-       read in the decision stage. With a buffer as deep as the 8-request
-       FIFO, a request that waits behind seven others is issued in cycle i
-       and read in cycle i + 3, but the push of cycle i + 1 has already
-       taken its word, so its outcome carries the payload of a later
-       request.
+       read in the decision stage, 3 cycles after the issue. With 8 words, as
+       deep as the request FIFO, a request that waits behind seven others
+       while the age-out logic and all three sources keep the arbiter busy
+       can see 8 more pushes before its read, so its outcome carries the
+       payload of a later request.
      - high
      - Each of the two payload buffers has 64 words and its address advances
        only on a push that the FIFO accepts. At most 11 pushes can come
        between a request's push and its read, so no word is reused early.
-     - ``match_payload_bound``
+     - ``match_payload_bound``, which fails with a 4-word buffer. It passes
+       with an 8-word buffer, because it does not also keep the age-out
+       logic busy.
