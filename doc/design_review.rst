@@ -6,7 +6,7 @@ the requirements and the plan. They worked concrete cases through the plan
 and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
-cover it. R3-1 to R3-5 were found after the RTL was written, R3-1 by a
+cover it. R3-1 to R3-6 were found after the RTL was written, R3-1 by a
 review of the landed design and the others during the design work. For each,
 the specification and the reference model were changed together, and the RTL
 where it was at fault. Every test named here runs in ``make test``, and the
@@ -205,3 +205,18 @@ synthesis run is ``make synth``.
      - fixed-latency check in every frame test, ``frm_tx_gaps``,
        ``frm_b2b_sync6``, ``frm_b2b_l2``, the queue and read-age assertions
        of ``gq_tx_chk``, ``make synth``
+   * - R3-6
+     - The match store keeps the payload of an ingress or egress request
+       (epoch, timestamp and correction) in a buffer written at the push and
+       read in the decision stage, 3 cycles after the issue. With 8 words, as
+       deep as the request FIFO, a request that waits behind seven others
+       while the age-out logic and all three sources keep the arbiter busy
+       can see 8 more pushes before its read, so its outcome carries the
+       payload of a later request.
+     - high
+     - Each of the two payload buffers has 64 words and its address advances
+       only on a push that the FIFO accepts. At most 11 pushes can come
+       between a request's push and its read, so no word is reused early.
+     - ``match_payload_bound``, which fails with a 4-word buffer. It passes
+       with an 8-word buffer, because it does not also keep the age-out
+       logic busy.

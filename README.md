@@ -161,6 +161,17 @@ synthesized alone through its block, and the area includes the RAM macros.
 | gq_match | 99,754 | 18,650 | 15,094 um² | 3 |
 | gq_regs | 51,245 | 8,902 | 7,927 um² | 4 |
 
+The match store was synthesized alone again before and after it moved its
+request payloads and the keys of its age-out records into RAM, with the unit
+step that `make synth` runs (the flow's `synth` target with
+`GQ_UNIT=gq_match`). The first row includes the earlier narrowing of its
+pipeline, so it differs from the table above.
+
+| gq_match | Cells | Flops | Area | RAM macros |
+| --- | --- | --- | --- | --- |
+| before the payload buffers | 98,959 | 18,152 | 14,879 um² | 3 |
+| with the payload buffers and key copy | 69,159 | 14,616 | 13,210 um² | 11 |
+
 ## Known issues
 
 Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
@@ -169,7 +180,8 @@ this version.
 
 - Release: this version is not a release. Only gq_fup has been laid out, and
   `make synth` and `make synth-gl` were not run again after the area changes
-  below, so the synthesis figures above describe the design before them.
+  below, so the synthesis figures above describe the design before them,
+  except the gq_match table.
 - Area: the request and record storage was narrowed to the fields its
   readers use. The egress path, the event queue's source buffers, the time
   counter's master path and the match store pipeline were narrowed, and the rx
@@ -187,6 +199,20 @@ this version.
   gq_match (about 100,000 cells) and gq_regs (about 51,000 cells before the
   area changes) need reduced sizes or more memory than the 24 GB of the
   machine here, and gq_regs has no size parameter yet.
+  (match store)   about 3,000 flop bits, more than the two macros it replaces. The match
+  store's ingress and egress FIFOs hold only the operation, key and valid
+  bit of each request, and its payloads and age-out keys sit in RAM (see the
+  gq_match table above). Its CAM keys, the largest flop storage left, keep
+  all 106 bits in flops. Every request compares its whole key with every
+  entry, and all 64 entries can hold different port identities (Delay_Req
+  from 64 ports), so a narrower tag or a shared table of port identities
+  would either save nothing in the worst case or need a search of a RAM.
+  The other figures of these changes have not been measured with
+  `make synth`.
+- Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
+  (about 69,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
+  before the area changes) need reduced sizes or more memory than the 24 GB
+  of the machine here, and gq_tx and gq_regs have no size parameter yet.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
