@@ -258,7 +258,9 @@ choice is free, no word is lost, duplicated, reordered or changed. The event
 queue tracks one free bit position of the record instead of the whole record,
 which proves the same for every bit and keeps the solver fast. A source
 buffer of the event queue holds only the fields that its source fills, so a
-tracked bit outside them must leave as zero. The ingress buffer also follows
+tracked bit outside them must leave as zero. It keeps its oldest record in
+slot 0 and shifts at every move, so the position of the tracked record in its
+buffer is its slot. The ingress buffer also follows
 the sideband of one frame end, counted in frame ends instead of beats, and
 compares the cut and discard decisions with a reference of the overflow rule
 kept in the harness. Properties

@@ -13,7 +13,6 @@ module gq_regs_evq_fv
     localparam int unsigned ADDR_W    = $clog2(DEPTH),
     localparam int unsigned SRC_W     = $clog2(SOURCES),
     localparam int unsigned SRC_CNT_W = $clog2(SRC_DEPTH + 1),
-    localparam int unsigned SRC_PTR_W = $clog2(SRC_DEPTH),
     localparam int unsigned QUIET_MAX = 32,
     localparam int unsigned DRAIN     = SOURCES * SRC_DEPTH
 ) (
@@ -49,8 +48,6 @@ module gq_regs_evq_fv
   logic      [  SOURCES-1:0] src_grant;
   logic      [  SOURCES-1:0] src_empty;
   logic      [SRC_CNT_W-1:0] src_count      [SOURCES];
-  logic      [SRC_PTR_W-1:0] src_rd_ptr     [SOURCES];
-  logic      [SRC_PTR_W-1:0] src_wr_ptr     [SOURCES];
   logic                      write_act;
   logic                      pop_act;
 
@@ -127,12 +124,10 @@ module gq_regs_evq_fv
   assign presented   = src_rec[track_src][EVENT_W-1-:REC_W];
 
   for (genvar s = 0; s < SOURCES; s++) begin : g_src
-    assign src_full[s]   = u_dut.fifo_full[s];
-    assign src_empty[s]  = u_dut.fifo_empty[s];
-    assign src_grant[s]  = u_dut.grant[s];
-    assign src_count[s]  = u_dut.fifo_count[s];
-    assign src_rd_ptr[s] = u_dut.g_src[s].u_fifo.rd_ptr;
-    assign src_wr_ptr[s] = u_dut.g_src[s].u_fifo.wr_ptr;
+    assign src_full[s]  = u_dut.fifo_full[s];
+    assign src_empty[s] = u_dut.fifo_empty[s];
+    assign src_grant[s] = u_dut.grant[s];
+    assign src_count[s] = u_dut.fifo_count[s];
   end
 
   // Count records presented, popped and dropped
@@ -225,9 +220,9 @@ module gq_regs_evq_fv
   end
 
   // Pointers, counts and the tracked positions
+  // A source buffer keeps its oldest record in slot 0, so a position is a slot.
   for (genvar s = 0; s < SOURCES; s++) begin : g_src_ptrs
-    assign src_ptrs_ok[s] = src_wr_ptr[s] == src_rd_ptr[s] + SRC_PTR_W'(src_count[s]) &&
-        32'(src_count[s]) <= SRC_DEPTH;
+    assign src_ptrs_ok[s] = 32'(src_count[s]) <= SRC_DEPTH;
   end
 
   assign ptrs_ok = src_ptrs_ok == '1 && u_dut.wr_ptr == u_dut.rd_ptr + ADDR_W'(count) &&
@@ -250,14 +245,14 @@ module gq_regs_evq_fv
       for (genvar b = 0; b < REC_W; b++) begin : g_bit
         if (FIELDS[b]) begin : g_field
           localparam int unsigned INDEX = $countones(FIELDS & ((REC_W'(1) << b) - 1'b1));
-          assign record[b] = u_dut.g_src[s].u_fifo.mem[a][INDEX];
+          assign record[b] = u_dut.g_src[s].slot_q[a][INDEX];
         end else begin : g_zero
           assign record[b] = 1'b0;
         end
       end
 
       assign src_word_ok[s][a] = !(track_q == TRACK_SOURCE && track_src == SRC_W'(s) &&
-          src_rd_ptr[s] + SRC_PTR_W'(track_spos_q) == SRC_PTR_W'(a)) ||
+          track_spos_q == SRC_CNT_W'(a)) ||
           record[track_bit] == track_data_q;
     end
   end

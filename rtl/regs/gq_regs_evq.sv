@@ -46,39 +46,67 @@ module gq_regs_evq
   logic [  REC_W-1:0]                  head_q;
 
   // Source buffers carry only the fields that their source fills
+  // Each buffer shifts toward slot 0 on a grant, so its oldest record is always
+  // in slot 0 and no read multiplexer is needed. A slot at or above the count
+  // holds nothing and takes the presented record in every cycle.
   for (genvar s = 0; s < SOURCES; s++) begin : g_src
     localparam logic [REC_W-1:0] FIELDS = REC_W'(evq_source_fields(s) >> RESERVED_W);
     localparam int unsigned FIELD_W = $countones(FIELDS);
 
-    logic [FIELD_W-1:0] push_fields;
-    logic [FIELD_W-1:0] pop_fields;
-    logic [  REC_W-1:0] record;
+    logic [      FIELD_W-1:0] push_fields;
+    logic [        REC_W-1:0] record;
+    logic [EVQ_SRC_DEPTH-1:0] load;
+    logic [EVQ_SRC_DEPTH-1:0] shift;
+    logic [EVQ_SRC_DEPTH-1:0] hold;
+    logic [      FIELD_W-1:0] slot_q      [EVQ_SRC_DEPTH];
+    logic [      FIELD_W-1:0] above       [EVQ_SRC_DEPTH];
+    logic [  SRC_COUNT_W-1:0] held_q;
+    logic                     push_act;
 
     // Pack on entry and place each field back at the queue's write port
     for (genvar b = 0; b < REC_W; b++) begin : g_bit
       if (FIELDS[b]) begin : g_field
         localparam int unsigned INDEX = $countones(FIELDS & ((REC_W'(1) << b) - 1'b1));
         assign push_fields[INDEX] = src_rec[s][RESERVED_W+b];
-        assign record[b] = pop_fields[INDEX];
+        assign record[b] = slot_q[0][INDEX];
       end else begin : g_zero
         assign record[b] = 1'b0;
       end
     end
 
-    gq_fifo #(
-        .WIDTH(FIELD_W),
-        .DEPTH(EVQ_SRC_DEPTH)
-    ) u_fifo (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (src_valid[s]),
-        .push_data(push_fields),
-        .pop      (grant[s]),
-        .pop_data (pop_fields),
-        .empty    (fifo_empty[s]),
-        .full     (fifo_full[s]),
-        .count    (fifo_count[s])
-    );
+    // Occupancy
+    assign fifo_empty[s] = (held_q == '0);
+    assign fifo_full[s]  = (held_q == SRC_COUNT_W'(EVQ_SRC_DEPTH));
+    assign fifo_count[s] = held_q;
+    assign push_act      = src_valid[s] && !fifo_full[s];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) held_q <= '0;
+      else held_q <= held_q + SRC_COUNT_W'(push_act) - SRC_COUNT_W'(grant[s]);
+    end
+
+    // Choose what each slot takes
+    // A grant leaves at most three records, so the top slot always loads on a
+    // grant and never shifts. Its shift input is only a placeholder.
+    for (genvar i = 0; i < EVQ_SRC_DEPTH; i++) begin : g_slot
+      if (i + 1 < EVQ_SRC_DEPTH) begin : g_below
+        assign above[i] = slot_q[i+1];
+      end else begin : g_top
+        assign above[i] = push_fields;
+      end
+
+      assign load[i]  = grant[s] ? (held_q <= SRC_COUNT_W'(i + 1)) : (held_q <= SRC_COUNT_W'(i));
+      assign shift[i] = grant[s] && !load[i];
+      assign hold[i]  = !grant[s] && !load[i];
+    end
+
+    // Move the slots
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < EVQ_SRC_DEPTH; i++) begin
+        slot_q[i] <= ({FIELD_W{load[i]}} & push_fields) | ({FIELD_W{shift[i]}} & above[i]) |
+            ({FIELD_W{hold[i]}} & slot_q[i]);
+      end
+    end
 
     assign fifo_data[s] = record;
     assign fifo_drop[s] = src_valid[s] && fifo_full[s];
