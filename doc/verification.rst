@@ -780,6 +780,10 @@ mark of the first frame after reset and the classification of a cut frame are
 set in ``gq_rx`` and are checked only in simulation. The event queue proof
 takes the fields that each source fills from ``evq_source_fields`` in
 ``gq_pkg``, the same table that sizes the source buffers, so ``a_fields_only``
-in ``gq_regs_evq_chk`` checks in simulation that every source keeps to it. The
+in ``gq_regs_evq_chk`` checks in simulation that every source keeps to it.
+In the same way every counter belongs to the units that increment it, and the
+counters take the increments of those units only, so ``a_count_owned`` in
+``gq_regs_chk`` checks in simulation that no unit increments a counter of
+another. The
 template data of ``gq_fup`` is not checked, because its RAM output is left
 free.

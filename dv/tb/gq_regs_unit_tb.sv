@@ -229,6 +229,28 @@ module gq_regs_unit_tb;
     endcase
   endfunction
 
+  // Counters that each source increments, from the counter descriptions of the specification
+  function automatic bit owns(int source, int counter);
+    case (source)
+      0: return counter == CNT_PPS_IN;
+      1: return counter inside {[CNT_RX_FRAMES : CNT_RX_OVERFLOW]};
+      2: return counter inside {[CNT_TX_FRAMES : CNT_TX_TIMESTAMPS], CNT_SYNC_TX_TIMESTAMP};
+      3:
+      return counter inside {[CNT_SYNC_FOLLOW_UP : CNT_SYNC_STORE_FULL],
+                             [CNT_DELAY_RESP_SENT : CNT_TEMPLATE_DUP]};
+      4: return counter == CNT_TEMPLATE_DROP;
+      5: return counter inside {[CNT_SERVO_OUTLIER : CNT_SERVO_MEAS_DROP]};
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Pick one source that increments the counter
+  function automatic int owner_of(int counter);
+    int owners[$];
+    for (int s = 0; s < SOURCES; s++) if (owns(s, counter)) owners.push_back(s);
+    return owners[rnd()%owners.size()];
+  endfunction
+
   // A record with random values in the fields that its source fills
   function automatic logic [255:0] make_record(int source, int serial);
     logic [255:0] rec;
@@ -262,9 +284,9 @@ module gq_regs_unit_tb;
       for (int s = 0; s < SOURCES; s++) begin
         logic [CNT_N-1:0] count;
         count = '0;
-        // Favour the same few counters from every source
+        // Favour a few counters, each from every source that owns it
         for (int i = 0; i < CNT_N - 1; i++)
-        if ((rnd() % ((i % 7 == 3) ? 2 : 12)) == 0) count[i] = 1'b1;
+        if (owns(s, i) && (rnd() % ((i % 7 == 3) ? 2 : 12)) == 0) count[i] = 1'b1;
         sched_count[s][start+c] = count;
         for (int i = 0; i < CNT_N; i++) expected[i] += count[i];
       end
@@ -294,20 +316,22 @@ module gq_regs_unit_tb;
       next_cycle(4);
     end
 
-    gq_report::info("two sources on one counter in a single cycle");
+    gq_report::info("every source of a counter in a single cycle");
     for (int i = 0; i < CNT_N - 1; i++) begin
       logic [31:0] old_count;
-      int s1;
-      int s2;
-      s1 = rnd() % SOURCES;
-      do s2 = rnd() % SOURCES; while (s2 == s1);
+      int owners;
+      owners = 0;
       rd(A_COUNTER0 + 4 * i, old_count);
-      sched_count[s1][cyc+2] = CNT_N'(1) << i;
-      sched_count[s2][cyc+2] = CNT_N'(1) << i;
+      for (int s = 0; s < SOURCES; s++) begin
+        if (owns(s, i)) begin
+          sched_count[s][cyc+2] = CNT_N'(1) << i;
+          owners++;
+        end
+      end
       next_cycle(6);
       rd(A_COUNTER0 + 4 * i, v);
-      gq_report::check(v == old_count + 2, $sformatf(
-                       "counter %0d: %0d after %0d and two increments", i, v, old_count));
+      gq_report::check(v == old_count + owners, $sformatf(
+                       "counter %0d: %0d after %0d and %0d increments", i, v, old_count, owners));
     end
   endtask
 
@@ -335,7 +359,7 @@ module gq_regs_unit_tb;
       longint c;
       wr(A_STATUS, '1);
       c = cyc + 4;
-      sched_count[2][c] = CNT_N'(1) << CNT_RX_OVERFLOW;
+      sched_count[1][c] = CNT_N'(1) << CNT_RX_OVERFLOW;
       wait_cycle(c + d - 1);
       rd(A_STATUS, v);
       gq_report::check(v[ST_RX_OVERFLOW] == (d >= 1), $sformatf(
@@ -350,7 +374,7 @@ module gq_regs_unit_tb;
       for (int d = -2; d <= 1; d++) begin
         longint a;
         a = cyc + 6;
-        sched_count[rnd()%SOURCES][a+d] = CNT_N'(1) << CNT_LIST[k];
+        sched_count[owner_of(CNT_LIST[k])][a+d] = CNT_N'(1) << CNT_LIST[k];
         wr_at(a, A_STATUS, 32'(1) << ST_LIST[k]);
         next_cycle(4);
         rd(A_STATUS, v);

@@ -71,6 +71,23 @@ module gq_regs
 
   localparam int unsigned RW_COUNT = RW_SERVO_PARAM0 + SERVO_PARAMS;
 
+  // Counters that each event source increments
+  function automatic logic [SOURCES-1:0][CNT_N-1:0] count_owners();
+    logic [SOURCES-1:0][CNT_N-1:0] owned;
+    owned = '0;
+    owned[EVQ_SRC_TOD][CNT_PPS_IN] = 1'b1;
+    for (int i = CNT_RX_FRAMES; i <= CNT_RX_OVERFLOW; i++) owned[EVQ_SRC_RX][i] = 1'b1;
+    for (int i = CNT_TX_FRAMES; i <= CNT_TX_TIMESTAMPS; i++) owned[EVQ_SRC_TX][i] = 1'b1;
+    owned[EVQ_SRC_TX][CNT_SYNC_TX_TIMESTAMP] = 1'b1;
+    for (int i = CNT_SYNC_FOLLOW_UP; i <= CNT_SYNC_STORE_FULL; i++) owned[EVQ_SRC_MATCH][i] = 1'b1;
+    for (int i = CNT_DELAY_RESP_SENT; i <= CNT_TEMPLATE_DUP; i++) owned[EVQ_SRC_MATCH][i] = 1'b1;
+    owned[EVQ_SRC_FUP][CNT_TEMPLATE_DROP] = 1'b1;
+    for (int i = CNT_SERVO_OUTLIER; i <= CNT_SERVO_MEAS_DROP; i++) owned[EVQ_SRC_SERVO][i] = 1'b1;
+    return owned;
+  endfunction
+
+  localparam logic [SOURCES-1:0][CNT_N-1:0] COUNT_OWNED = count_owners();
+
   typedef struct packed {
     logic [11:0] addr;
     logic [31:0] mask;
@@ -348,7 +365,8 @@ module gq_regs
 
   gq_regs_counters #(
       .SOURCES(SOURCES),
-      .DROPS  (DROPS)
+      .DROPS  (DROPS),
+      .OWNED  (COUNT_OWNED)
   ) u_counters (
       .clk    (clk),
       .rst_n  (rst_n),

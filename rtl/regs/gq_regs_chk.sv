@@ -2,25 +2,29 @@
 
 module gq_regs_chk
   import gq_pkg::*;
-(
-    input logic                clk,
-    input logic                rst_n,
-    input logic                psel,
-    input logic                penable,
-    input logic [        31:0] prdata,
-    input logic                pready,
-    input logic                pslverr,
-    input logic                irq,
-    input logic                access,
-    input logic [STATUS_W-1:0] status,
-    input logic [STATUS_W-1:0] status_set,
-    input logic [STATUS_W-1:0] status_clear,
-    input logic [STATUS_W-1:0] sticky_q,
-    input logic [STATUS_W-1:0] irq_en,
-    input logic                set_time_q,
-    input logic                step_q,
-    input logic                slew_q,
-    input logic                incr_q
+#(
+    parameter int unsigned                          SOURCES     = 6,
+    parameter logic        [SOURCES-1:0][CNT_N-1:0] COUNT_OWNED = '1
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           psel,
+    input logic                           penable,
+    input logic [        31:0]            prdata,
+    input logic                           pready,
+    input logic                           pslverr,
+    input logic                           irq,
+    input logic                           access,
+    input logic [STATUS_W-1:0]            status,
+    input logic [STATUS_W-1:0]            status_set,
+    input logic [STATUS_W-1:0]            status_clear,
+    input logic [STATUS_W-1:0]            sticky_q,
+    input logic [STATUS_W-1:0]            irq_en,
+    input logic [ SOURCES-1:0][CNT_N-1:0] count_bits,
+    input logic                           set_time_q,
+    input logic                           step_q,
+    input logic                           slew_q,
+    input logic                           incr_q
 );
 
   // Bus response
@@ -69,6 +73,12 @@ module gq_regs_chk
     a_no_spurious :
     assert property (@(posedge clk) disable iff (!rst_n)
         (!sticky_q[i] && !status_set[i]) |=> !sticky_q[i]);
+  end
+
+  // Each source increments only the counters that it owns
+  for (genvar s = 0; s < SOURCES; s++) begin : g_owner
+    a_count_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) (count_bits[s] & ~COUNT_OWNED[s]) == '0);
   end
 
   // Time command pulses

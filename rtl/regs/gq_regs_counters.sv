@@ -3,9 +3,10 @@
 module gq_regs_counters
   import gq_pkg::*;
 #(
-    parameter  int unsigned SOURCES = 6,
-    parameter  int unsigned DROPS   = SOURCES + 1,
-    localparam int unsigned INC_W   = $clog2(SOURCES + DROPS + 1)
+    parameter  int unsigned                          SOURCES = 6,
+    parameter  int unsigned                          DROPS   = SOURCES + 1,
+    parameter  logic        [SOURCES-1:0][CNT_N-1:0] OWNED   = '1,
+    localparam int unsigned                          INC_W   = $clog2(SOURCES + DROPS + 1)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -18,13 +19,13 @@ module gq_regs_counters
   logic [  DROPS-1:0]            drop_q;
   logic [  CNT_N-1:0][INC_W-1:0] inc_q;
 
-  // Register the count bits
+  // Register the count bits that each source owns
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
       drop_q  <= '0;
     end else begin
-      count_q <= count;
+      count_q <= count & OWNED;
       drop_q  <= drop;
     end
   end
