@@ -160,6 +160,17 @@ version. Each unit is synthesized alone through its block.
 | gq_match | 99,754 | 18,650 | 15,094 um² | 3 |
 | gq_regs | 51,245 | 8,902 | 7,927 um² | 4 |
 
+The registers unit was synthesized again alone after the area changes, with
+the same command that `make synth` runs for each unit. The event queue's
+source buffers became shift registers, and the counters take increments only
+from the units that own them. The register map and every timing of the
+specification are unchanged.
+
+| gq_regs | Cells | Flops | Area | RAM macros | Worst setup slack, WC |
+| --- | --- | --- | --- | --- | --- |
+| after the other area changes | 38,000 | 6,494 | 6,156 um² | 4 | not measured |
+| after the source buffer and counter changes | 29,388 | 6,173 | 5,489 um² | 4 | 321 ps (before placement) |
+
 ## Known issues
 
 Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
@@ -178,10 +189,11 @@ this version.
   store's CAM keys and request FIFOs, the largest flop storage left, are
   unchanged in size. The figures of these changes have not been measured
   with `make synth`.
-- Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
-  (about 100,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
-  before the area changes) need reduced sizes or more memory than the 24 GB
-  of the machine here, and gq_tx and gq_regs have no size parameter yet.
+- Layout: gq_servo, gq_tod, gq_rx and gq_regs have not been laid out yet.
+  gq_regs now synthesizes to about 29,400 cells and is meant to be laid out
+  whole. gq_match (about 100,000 cells) and gq_tx (about 55,000 cells before
+  the area changes) need reduced sizes or more memory than the 24 GB of the
+  machine here, and gq_tx has no size parameter yet.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
