@@ -166,10 +166,14 @@ source buffers became shift registers, and the counters take increments only
 from the units that own them. The register map and every timing of the
 specification are unchanged.
 
-| gq_regs | Cells | Flops | Area | RAM macros | Worst setup slack, WC |
-| --- | --- | --- | --- | --- | --- |
-| after the other area changes | 38,000 | 6,494 | 6,156 um² | 4 | not measured |
-| after the source buffer and counter changes | 29,388 | 6,173 | 5,489 um² | 4 | 321 ps (before placement) |
+| gq_regs | Cells | Flops | Area | RAM macros |
+| --- | --- | --- | --- | --- |
+| after the other area changes | 38,000 | 6,494 | 6,156 um² | 4 |
+| after the source buffer and counter changes | 29,388 | 6,173 | 5,489 um² | 4 |
+
+OpenSTA on that netlist, with `syn/constraints.sdc` and resets untimed as in
+`make synth`, gives a worst setup slack of 321 ps at WC before placement, on
+a path from the servo state port through the read multiplexer to `prdata`.
 
 ## Known issues
 
