@@ -262,7 +262,9 @@ choice is free, no word is lost, duplicated, reordered or changed. The event
 queue tracks one free bit position of the record instead of the whole record,
 which proves the same for every bit and keeps the solver fast. A source
 buffer of the event queue holds only the fields that its source fills, so a
-tracked bit outside them must leave as zero. The ingress buffer also follows
+tracked bit outside them must leave as zero. It keeps its oldest record in
+slot 0 and shifts at every move, so the position of the tracked record in its
+buffer is its slot. The ingress buffer also follows
 the sideband of one frame end, counted in frame ends instead of beats, and
 compares the cut and discard decisions with a reference of the overflow rule
 kept in the harness. Properties
@@ -938,7 +940,11 @@ mark of the first frame after reset and the classification of a cut frame are
 set in ``gq_rx`` and are checked only in simulation. The event queue proof
 takes the fields that each source fills from ``evq_source_fields`` in
 ``gq_pkg``, the same table that sizes the source buffers, so ``a_fields_only``
-in ``gq_regs_evq_chk`` checks in simulation that every source keeps to it. The
+in ``gq_regs_evq_chk`` checks in simulation that every source keeps to it.
+In the same way every counter belongs to the units that increment it, and the
+counters take the increments of those units only, so ``a_count_owned`` in
+``gq_regs_chk`` checks in simulation that no unit increments a counter of
+another. The
 template data of ``gq_fup`` is not checked, because its RAM output is left
 free.
 

@@ -171,6 +171,20 @@ pipeline, so it differs from the table above.
 | --- | --- | --- | --- | --- |
 | before the payload buffers | 98,959 | 18,152 | 14,879 um² | 3 |
 | with the payload buffers and key copy | 69,159 | 14,616 | 13,210 um² | 11 |
+The registers unit was synthesized again alone after the area changes, with
+the same command that `make synth` runs for each unit. The event queue's
+source buffers became shift registers, and the counters take increments only
+from the units that own them. The register map and every timing of the
+specification are unchanged.
+
+| gq_regs | Cells | Flops | Area | RAM macros |
+| --- | --- | --- | --- | --- |
+| after the other area changes | 38,000 | 6,494 | 6,156 um² | 4 |
+| after the source buffer and counter changes | 29,388 | 6,173 | 5,489 um² | 4 |
+
+OpenSTA on that netlist, with `syn/constraints.sdc` and resets untimed as in
+`make synth`, gives a worst setup slack of 321 ps at WC before placement, on
+a path from the servo state port through the read multiplexer to `prdata`.
 
 ## Known issues
 
@@ -213,6 +227,13 @@ this version.
   (about 69,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
   before the area changes) need reduced sizes or more memory than the 24 GB
   of the machine here, and gq_tx and gq_regs have no size parameter yet.
+  unchanged in size. The figures of these changes have not been measured
+  with `make synth`.
+- Layout: gq_servo, gq_tod, gq_rx and gq_regs have not been laid out yet.
+  gq_regs now synthesizes to about 29,400 cells and is meant to be laid out
+  whole. gq_match (about 100,000 cells) and gq_tx (about 55,000 cells before
+  the area changes) need reduced sizes or more memory than the 24 GB of the
+  machine here, and gq_tx has no size parameter yet.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
