@@ -508,30 +508,21 @@ package gq_lock_tests;
     return make_frame(s, name);
   endfunction
 
-  // Length and mix of one burst of the accuracy tests
+  // Length and mix of one burst of the accuracy tests, drawn on $urandom for speed
   class gq_acc_burst;
-    rand int unsigned length;
-    rand int unsigned filler_percent;
-    rand int unsigned idle_tenths;
+    int unsigned length;
+    int unsigned filler_percent;
+    int unsigned idle_tenths;
     real idle_ns;
 
-    constraint c_burst {
-      length dist {
-        [16 :  64] :/ 1,
-        [65 : 256] :/ 3
-      };
-      filler_percent dist {
-        0 := 1,
-        [1 : 40] :/ 3
-      };
-      idle_tenths dist {
-        0 := 1,
-        [1 : 30] :/ 3,
-        [31 : 100] :/ 1
-      };
-    }
-
-    function void post_randomize();
+    // Draw with the weights 1:3 for the length, 1:3 for the filler share and 1:3:1 for the idle
+    function void draw();
+      int unsigned pick = urange(0, 3);
+      length = (pick == 0) ? urange(16, 64) : urange(65, 256);
+      pick = urange(0, 3);
+      filler_percent = (pick == 0) ? 0 : urange(1, 40);
+      pick = urange(0, 4);
+      idle_tenths = (pick == 0) ? 0 : (pick == 4) ? urange(31, 100) : urange(1, 30);
       idle_ns = real'(idle_tenths) / 10.0;
     endfunction
   endclass
@@ -562,9 +553,13 @@ package gq_lock_tests;
     int unsigned syncs_out = 0;
     int unsigned fups_out = 0;
     bit first_tx_seen = 0;
-    gq_spec_stats rx_stats = new("acc ingress bursts");
-    gq_spec_stats tx_stats = new("acc egress bursts");
+    gq_spec_stats rx_stats = new("acc ingress header stacks");
+    gq_spec_stats tx_stats = new("acc egress header stacks");
     int unsigned bursts = 0;
+    int unsigned tx_bursts = 0;
+    // randomize() is slow, so a header stack serves several bursts and a sink pattern more
+    int unsigned bursts_per_stack = 4;
+    int unsigned bursts_per_sink = 16;
 
     function new(string test_name, virtual gq_apb_vif apb_vif,
                  virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
@@ -690,7 +685,7 @@ package gq_lock_tests;
       end
     endfunction
 
-    // Ingress frames back to back at line rate with a random idle tail, one draw per burst
+    // Ingress frames back to back at line rate with a random idle tail
     task automatic rx_traffic(real t_start);
       real t = t_start;
       int unsigned sent = 0;
@@ -700,15 +695,18 @@ package gq_lock_tests;
       s.c_payload_mix.constraint_mode(0);
       rx_sink = new();
       while (sent < frames) begin
-        draw_check(burst.randomize(), "ingress burst");
-        draw_check(
-        s.randomize() with {
-        src_port == GM_PORT;
-        payload_extra <= 32;
-        },
-                   "ingress burst stack");
-        draw_check(rx_sink.randomize() with {stall_max <= 24;}, "rx_out ready pattern");
-        rx_stats.note(s);
+        burst.draw();
+        if (bursts % bursts_per_stack == 0) begin
+          draw_check(
+          s.randomize() with {
+          src_port == GM_PORT;
+          payload_extra <= 32;
+          },
+                     "ingress header stack");
+          rx_stats.note(s);
+        end
+        if (bursts % bursts_per_sink == 0)
+          draw_check(rx_sink.randomize() with {stall_max <= 24;}, "rx_out ready pattern");
         bursts++;
         for (int unsigned k = 0; k < burst.length && sent < frames; k++) begin
           gq_frame f;
@@ -729,7 +727,7 @@ package gq_lock_tests;
       end
     endtask
 
-    // Two-step Syncs each with a Follow_Up template, one draw of each per burst
+    // Two-step Syncs each with a Follow_Up template
     task automatic tx_traffic();
       int unsigned i = 0;
       gq_acc_burst burst = new();
@@ -741,17 +739,22 @@ package gq_lock_tests;
       t.c_corr_mix.constraint_mode(0);
       tx_sink = new();
       while (i < frames) begin
-        draw_check(burst.randomize(), "egress burst");
-        draw_check(s.randomize() with {
-                   msg_type == MSG_SYNC;
-                   src_port == OWN_PORT;
-                   flags[FLAG_TWO_STEP] == 1'b1;
-                   payload_extra <= 32;
-                   }, "egress burst Sync");
-        // The template base stays zero, so the Follow_Up carries t1 alone
-        draw_check(t.randomize() with {corr == 64'd0;}, "egress burst template");
-        draw_check(tx_sink.randomize(), "tx_out ready pattern");
-        tx_stats.note(s);
+        burst.draw();
+        if (tx_bursts % bursts_per_stack == 0) begin
+          draw_check(s.randomize() with {
+                     msg_type == MSG_SYNC;
+                     src_port == OWN_PORT;
+                     flags[FLAG_TWO_STEP] == 1'b1;
+                     payload_extra <= 32;
+                     }, "egress Sync");
+          // Redraw the template with its Sync, whose stack it copies. The template base stays
+          // zero, so the Follow_Up carries t1 alone.
+          draw_check(t.randomize() with {corr == 64'd0;}, "egress template");
+          tx_stats.note(s);
+        end
+        if (tx_bursts % bursts_per_sink == 0)
+          draw_check(tx_sink.randomize(), "tx_out ready pattern");
+        tx_bursts++;
         for (int unsigned k = 0; k < burst.length && i < frames; k++) begin
           gq_frame sync_frame;
           gq_frame tmpl;
@@ -769,7 +772,7 @@ package gq_lock_tests;
             gq_report::info($sformatf(
                             "acc: %0d Syncs sent in %0d bursts, ingress %0d frames checked",
                             i,
-                            tx_stats.frames,
+                            tx_bursts,
                             rx_frames
                             ));
         end
@@ -844,11 +847,11 @@ package gq_lock_tests;
       rx_stats.report();
       tx_stats.report();
       rx_stats.check_spread();
-      gq_report::check(tx_stats.frames > 0, "egress bursts drawn");
+      gq_report::check(tx_stats.frames > 0, "egress header stacks drawn");
       gq_report::info($sformatf(
                       "acc: %0d ingress and %0d egress bursts, rx_out stalled by the drawn pattern %0d cycles, tx_out %0d",
                       bursts,
-                      tx_stats.frames,
+                      tx_bursts,
                       rx_sink.stall_cycles,
                       tx_sink.stall_cycles
                       ));
