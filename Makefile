@@ -7,12 +7,16 @@ VERILATOR ?= verilator
 RTL_F := rtl/gq_ptp.f
 CHK_F := rtl/gq_ptp_chk.f
 TB_ORDER := $(if $(wildcard dv/tb/tb_order.f),$(shell cat dv/tb/tb_order.f))
-TB_SRC := $(TB_ORDER)
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique
+COVERAGE ?= 1
+COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+TB_SRC := $(TB_ORDER) $(if $(filter 1,$(COVERAGE)),$(shell cat dv/coverage/cover.f))
+SIM_EXTRA ?=
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique $(COV_FLAGS) $(SIM_EXTRA)
+SIM_CONFIG := $(SIM_FLAGS) $(TB_SRC)
 HARNESSES := gq_tb_single $(if $(wildcard dv/tb/gq_tb_system.sv),gq_tb_system) $(basename $(notdir $(wildcard dv/tb/*_unit_tb.sv)))
 SIM_DEPS := $(shell cat $(RTL_F) $(CHK_F) 2>/dev/null) $(wildcard dv/tb/*.sv) $(RTL_F) $(CHK_F)
 
-.PHONY: all lint test elab mutants sim clean
+.PHONY: all lint test elab mutants sim clean FORCE
 
 all: lint test elab
 
@@ -25,10 +29,17 @@ lint:
 	@echo "lint: slang on gq_ptp_top with checkers"
 	slang --top gq_ptp_top -f $(RTL_F) -f $(CHK_F)
 
-# Build the simulation harnesses
+# Build the simulation harnesses, with coverage unless COVERAGE=0
 sim: $(foreach h,$(HARNESSES),$(BUILD)/sim/$(h).stamp)
 
-$(BUILD)/sim/%.stamp: $(SIM_DEPS)
+# Rewrite the build options only when they change, so that a change rebuilds every harness
+$(BUILD)/sim/config.txt: FORCE
+	@mkdir -p $(@D)
+	@echo '$(SIM_CONFIG)' | cmp -s - $@ || echo '$(SIM_CONFIG)' > $@
+
+FORCE:
+
+$(BUILD)/sim/%.stamp: $(SIM_DEPS) $(BUILD)/sim/config.txt
 	@mkdir -p $(BUILD)/sim
 	@echo "sim: building $*"
 	@$(VERILATOR) $(SIM_FLAGS) -f $(RTL_F) -f $(CHK_F) $(TB_SRC) dv/tb/$*.sv \
@@ -120,16 +131,11 @@ synth-gl:
 	vvp -n $(SYN_DIR)/gl/gq_gl_tb.vvp | tee $(SYN_DIR)/gl/run.txt
 	@grep -qx "1 passed, 0 failed" $(SYN_DIR)/gl/run.txt
 
-# Measure line, branch and cover-point coverage of the RTL over every listed test
-COV_BUILD = $(BUILD)/cov
-
+# Measure line, branch and cover-point coverage of the RTL over the tests of make test
 .PHONY: coverage
 
-coverage:
-	@$(MAKE) --no-print-directory sim BUILD=$(COV_BUILD) \
-	  SIM_FLAGS="$(SIM_FLAGS) --coverage-line --coverage-user" \
-	  TB_SRC="$(TB_ORDER) $(shell cat dv/coverage/cover.f)"
-	COV_JOBS=$(JOBS) bash dv/scripts/coverage.sh $(COV_BUILD)
+coverage: sim
+	bash dv/scripts/coverage.sh $(BUILD)
 
 # Prove the formal properties with SymbiYosys, each task of each formal/*.sby as one run.
 # The match store runs start first because they take longest.

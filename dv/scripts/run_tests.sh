@@ -6,8 +6,13 @@ jobs=${GQ_TEST_JOBS:-$(nproc)}
 timeout_s=${GQ_TEST_TIMEOUT:-900}
 known_file=dv/tests/known_issues.txt
 logs=$build/logs
-mkdir -p "$logs"
-rm -f "$logs"/*.verdict
+data=$build/cov/dat
+mkdir -p "$logs" "$data"
+
+# Keep the times of the last run for the order, then clear its results
+cat "$logs"/*.time > "$build/times.txt" 2> /dev/null
+rm -f "$logs"/*.verdict "$logs"/*.time "$data"/*.dat
+cp "$build/sim/config.txt" "$logs/config.txt" 2> /dev/null || echo "no build options" > "$logs/config.txt"
 
 is_known() {
   [[ -f $known_file ]] && grep -qE "^$1( |$)" "$known_file"
@@ -21,7 +26,8 @@ run_one() {
   local log=$build/logs/$key.log
   local ok=0 start=$SECONDS
   if [[ -x $bin ]]; then
-    timeout "$timeout_s" "$bin" +TEST="$test" "$@" > "$log" 2>&1
+    timeout "$timeout_s" "$bin" +TEST="$test" "$@" \
+      +verilator+coverage+file+"$build/cov/dat/$key.dat" > "$log" 2>&1
     local rc=$?
     if [[ $rc == 0 ]] && grep -qx "1 passed, 0 failed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
       ok=1
@@ -31,6 +37,7 @@ run_one() {
     echo "missing simulation binary $bin" > "$log"
   fi
   echo "$ok $((SECONDS - start))" > "$build/logs/$key.verdict"
+  echo "$((SECONDS - start)) $key" > "$build/logs/$key.time"
   echo "done  $key ($((SECONDS - start)) s)"
 }
 export -f run_one
@@ -49,8 +56,10 @@ for list in dv/tests/*_tests.txt; do
 done
 echo "running ${#lines[@]} simulation tests, $jobs at a time"
 
-# Run them in parallel
+# Run them in parallel, the longest of the last run first
 printf '%s\n' "${lines[@]}" \
+  | awk 'FILENAME == ARGV[1] { time[$2] = $1; next } { print (($1 in time) ? time[$1] : 0), $0 }' \
+    "$build/times.txt" - | sort -s -k1,1nr | cut -d' ' -f2- \
   | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "$4" ${@:5}' "$build" "$timeout_s"
 
 # Register header test
