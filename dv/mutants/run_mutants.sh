@@ -5,10 +5,25 @@ build=${1:-build}
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled_units.txt
 waived=dv/mutants/waived.txt
-parallel=${GQ_MUTANT_JOBS:-$(( $(nproc) > 3 ? $(nproc) / 2 : 1 ))}
+# Build two jobs per copy, and allow 3 GB of memory for each copy at once
+memory_gb=$(awk '/^MemAvailable:/ {print int($2 / 1048576)}' /proc/meminfo)
+parallel=$(( $(nproc) > 3 ? $(nproc) / 2 : 1 ))
+(( parallel > memory_gb / 3 )) && parallel=$(( memory_gb / 3 > 0 ? memory_gb / 3 : 1 ))
+parallel=${GQ_MUTANT_JOBS:-$parallel}
 root=$(pwd)
 work=$root/$build/mutants
 mkdir -p "$work"
+
+# Share compiled objects between the copies, whose generated C++ is mostly the same. Each
+# file is compiled alone, so that a mutation recompiles only the files that it changes.
+split="--output-groups 0"
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$root/$build/ccache CCACHE_BASEDIR=$work CCACHE_NOHASHDIR=1
+  export CCACHE_SLOPPINESS=pch_defines,time_macros
+  ccache -z > /dev/null
+fi
+export split
+echo "mutants: $parallel copies at a time${OBJCACHE:+, objects shared through ccache}"
 
 if [[ ! -s $table || ! -s $enabled ]]; then
   echo "mutants: table or enabled unit list missing"
@@ -55,12 +70,14 @@ run_one() {
     echo "$id NOTEST $test is not listed"
     return
   fi
-  if ! make -C "$copy" -s BUILD=build JOBS=2 "build/sim/$harness.stamp" > "$copy/build.txt" 2>&1; then
+  if ! make -C "$copy" -s BUILD=build JOBS=2 COVERAGE=0 SIM_EXTRA="$split" "build/sim/$harness.stamp" > "$copy/build.txt" 2>&1; then
     echo "$id NOBUILD $file:$line"
     return
   fi
   local args
   args=$(awk -v t="$test" '$2 == t {for (i = 3; i <= NF; i++) printf "%s ", $i; exit}' "$root"/dv/tests/*_tests.txt)
+  # Keep each copy's captures apart, because copies of one test run at once
+  args=${args//+PCAP=build\//+PCAP=$copy/build/}
   # shellcheck disable=SC2086
   timeout 600 "$copy/build/sim/$harness/V$harness" +TEST="$test" $args > "$copy/run.txt" 2>&1
   local rc=$?
@@ -75,12 +92,29 @@ run_one() {
 export -f run_one
 export work root
 
-# Run the rows of enabled units
+# Run the rows of enabled units, first one row of each harness so that the later copies
+# find most objects in the cache
+: > "$work/first.txt"
+: > "$work/rest.txt"
+: > "$work/harnesses.txt"
 grep '^M' "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
   grep -qx "$unit" "$enabled" || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test"
-done | xargs -0 -n 8 -P "$parallel" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
+  harness=$(awk -v t="$test" '$2 == t {print $1; exit}' dv/tests/*_tests.txt)
+  group=rest
+  if grep -qE "^$id " dv/mutants/equivalent.txt; then
+    group=first
+  elif ! grep -qx "${harness:-none}" "$work/harnesses.txt"; then
+    group=first
+    echo "${harness:-none}" >> "$work/harnesses.txt"
+  fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$kind" "$old" "$new" "$test" >> "$work/$group.txt"
+done
+rm -f "$work/harnesses.txt"
+for group in first rest; do
+  xargs -0 -n 8 -P "$parallel" bash -c 'run_one "$@"' _ < "$work/$group.txt"
+done | tee "$work/results.txt"
 
+[[ -n ${OBJCACHE:-} ]] && ccache -s | grep -E '^ *(Hits|Misses):' | head -2 | sed 's/^ */mutants: ccache /'
 killed=$(grep -cE ' (KILLED|EQUIVALENT) ' "$work/results.txt" || true)
 bad=0
 while read -r id verdict _; do
