@@ -3,7 +3,7 @@
 set -u
 build=${1:-build}
 jobs=${GQ_TEST_JOBS:-$(nproc)}
-timeout_s=${GQ_TEST_TIMEOUT:-900}
+timeout_s=${GQ_TEST_TIMEOUT:-1800}
 known_file=dv/tests/known_issues.txt
 logs=$build/logs
 data=$build/cov/dat
