@@ -62,11 +62,14 @@ its frames with its own ``randomize()`` call, and they draw a new gap pattern
 every 8 exchanges and new sink patterns every 25. A sequenceId that is still
 open in the store or was sent in the last 3,000 cycles is drawn again,
 because two exchanges on one key could race through the store arbiter and
-leave the outcome free. The accuracy tests ``acc_*`` draw one burst of 16 to
-256 frames at a time, its header stack, its template and its sink pattern,
-and take the sequenceId and message type of each frame inside the burst from
-``$urandom``. Verilator runs about 100 ``randomize()`` calls a second, and
-fewer on a loaded machine, so a draw per frame there would dominate the run.
+leave the outcome free. The accuracy tests ``acc_*`` send bursts of 16 to
+256 frames. They draw the length, the share of non-PTP frames and the idle
+time of each burst from ``$urandom`` with fixed weights, a header stack (and
+on egress its template) with ``randomize()`` every 4 bursts and a sink
+pattern every 16 bursts, and take the sequenceId and message type of each
+frame from ``$urandom``. Verilator hands every ``randomize()`` call to the z3
+solver, which took about two thirds of the run time when these tests drew a
+stack and a sink pattern for every burst.
 
 At the end, each random test prints what it drew: the frames per header
 stack and number of tags, the IHL values, sequenceIds next to the wrap,
@@ -102,15 +105,19 @@ work around:
 Coverage
 --------
 
-``make coverage`` measures how much of the RTL the test suite exercises. It
-builds every simulation harness again in ``build/cov/sim`` with Verilator's
-``--coverage-line`` and ``--coverage-user``, adds the cover points of
-``dv/tb/gq_cover.sv`` (listed in ``dv/coverage/cover.f``), runs every test of
-``dv/tests/*_tests.txt`` with its own coverage data file, and merges the data
-of the tests that pass with ``verilator_coverage``. A failing test adds
-nothing, so the figures describe the passing suite only. ``JOBS`` (the
-number of cores by default) sets the jobs of each harness build and the number of tests that run
-at once, and the longest tests of the previous run start first.
+``make coverage`` measures how much of the RTL the test suite exercises.
+``make test`` builds every simulation harness with Verilator's
+``--coverage-line`` and ``--coverage-user`` and with the cover points of
+``dv/tb/gq_cover.sv`` (listed in ``dv/coverage/cover.f``), and every test
+writes its own coverage data file to ``build/cov/dat``. ``make coverage`` then
+merges the data files of the tests that passed in that run with
+``verilator_coverage``, so the tests run once for both targets. A failing test
+adds nothing, so the figures describe the passing suite only. The target fails
+when a test that passed left no data file. When the harnesses were built
+without coverage (``make test COVERAGE=0``) or rebuilt after the last
+``make test``, it runs the tests itself before the merge. Every verdict still
+comes from ``make test``, and ``make test`` runs the longest tests of the
+previous run in the same build folder first.
 
 The figures cover the files under ``rtl/`` except the checker modules
 (``*_chk.sv``) and the bind files, which belong to the testbench side. Line
