@@ -85,27 +85,53 @@ are in `doc/design_review.rst`.
 ## Running the checks
 
 The checks need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
-gcc, tshark and Debian's python3-scapy. `.ci/run` installs the Debian
-packages and runs:
+gcc, ccache, tshark and Debian's python3-scapy. `.ci/run` installs the
+Debian packages and runs:
 
 ```
 make lint test elab mutants coverage formal
 ```
 
 Builds, tests, mutants and proofs size their parallel jobs from `nproc`
-(`JOBS`, `FORMAL_JOBS` and `GQ_MUTANT_JOBS` override it).
+(`JOBS`, `GQ_TEST_JOBS`, `FORMAL_JOBS` and `GQ_MUTANT_JOBS` override it).
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers. Waivers with reasons are in `rtl/lint/waivers.vlt`. |
-| `make test` | Builds the harnesses and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. |
+| `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`, a copy per row, and proves the rows listed as equivalent (see `dv/mutants/README.rst`). |
-| `make coverage` | Rebuilds the harnesses with coverage, runs every test and fails below 90% of RTL lines or branches or on a missed cover point (see `doc/verification.rst`). |
+| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`, a copy per row that builds only its test's harness, and proves the rows listed as equivalent (see `dv/mutants/README.rst`). |
+| `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point or on a passing test without data (see `doc/verification.rst`). |
 | `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue, the template slots and the match store (see `doc/verification.rst`). |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners, of the whole core and of each unit alone (not in CI). |
 | `make pnr` | The stock OpenROAD flow on each unit through its block in `syn/blocks/` (`UNIT=gq_fup` for one), checked by `syn/check_pnr.py` for routed nets, router DRC and setup and hold slack at WC and BC (not in CI). |
 | `make synth-gl` | The synthesized netlist in Icarus from unknown state, with one short test (not in CI). |
+
+### Run time
+
+Every stage runs on all cores, so the processor time (user and system, with
+the z3 processes that `randomize()` starts counted) sets the run time on a
+small machine. The figures below are processor times, taken on the
+eight-core machine here while other jobs loaded it.
+
+| Item | Before these changes | Now | Measured with |
+| --- | --- | --- | --- |
+| Five harnesses without coverage | 1,460 s in `make test`, and all five again with coverage in `make coverage` | built once, with coverage, in `make test` | `make sim` |
+| `gq_tb_single` with coverage | built in `make coverage` only | 470 s | `make sim` |
+| `acc_nominal` | about 450 s (151 s simulator, about 300 s z3) | 242 s, with coverage, of which about 40 s z3 | its line of `make test` run alone |
+| `make coverage` | every test run a second time | a merge of the data files of `make test` | `make coverage` |
+
+`acc_nominal` keeps its peak errors (0.013 ps and 0.018 ps) with the new
+draws. The z3 time of the old run was read from the process list while it
+ran.
+
+Once the first row of a harness has run, a mutant copy compiles only the
+generated C++ files that its mutation changes. For rows M01, M10 and M15
+Verilator writes 271 files for `gq_tb_single`, and only two, one and one of
+them differ from those of the original (compared with `cmp`). Rows M20 and
+M23 change a generated header, and with it every file, because each one
+includes the headers of the whole design, so their copies build from
+scratch.
 
 ## Place and route
 
@@ -201,8 +227,8 @@ this version.
 - The egress path stores `tkeep` as a last-byte index, so `tx_in` must keep
   the `tkeep` rule of the specification (all ones except on the last beat,
   contiguous from bit 0 there). `gq_tx_chk` checks it.
-- The accuracy tests (`acc_*`) draw every burst with `randomize()` and take
-  several minutes each, far longer than before. The whole check command took
-  56 minutes on eight cores here, of which `make mutants` and
-  `make coverage` took about 18 minutes each, and it has not been timed on
-  two cores.
+- Run time: the check command has not been timed end to end since the
+  changes described under Run time, on eight cores or on two, so the time of
+  each stage after them is not known. Before them it took 56 minutes on eight
+  cores here, of which `make mutants` and `make coverage` took about 18
+  minutes each.
