@@ -229,6 +229,7 @@ this version.
   contiguous from bit 0 there). `gq_tx_chk` checks it.
 - Run time: the check command has not been timed end to end since the
   changes described under Run time, on eight cores or on two, so the time of
-  each stage after them is not known. Before them it took 56 minutes on eight
-  cores here, of which `make mutants` and `make coverage` took about 18
-  minutes each.
+  each stage after them is not known. Before them `.ci/run` took 3,015 s on
+  eight cores here, of which `make mutants` and `make coverage` took about 18
+  minutes each. The coverage and mutant figures under Measured results were
+  taken before these changes.
