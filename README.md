@@ -119,10 +119,11 @@ eight-core machine here while other jobs loaded it.
 | Five harnesses without coverage | 1,460 s in `make test`, and all five again with coverage in `make coverage` | built once, with coverage, in `make test` | `make sim` |
 | `gq_tb_single` with coverage | built in `make coverage` only | 470 s | `make sim` |
 | `acc_nominal` | about 450 s (151 s simulator, about 300 s z3) | 242 s, with coverage, of which about 40 s z3 | its line of `make test` run alone |
+| `acc_offset` | not measured alone | 238 s, with coverage | its line of `make test` run alone |
 | `make coverage` | every test run a second time | a merge of the data files of `make test` | `make coverage` |
 
-`acc_nominal` keeps its peak errors (0.013 ps and 0.018 ps) with the new
-draws. The z3 time of the old run was read from the process list while it
+Both accuracy tests pass with the new draws and keep the peak errors given
+under Measured results. The z3 time of the old run was read from the process list while it
 ran.
 
 Once the first row of a harness has run, a mutant copy compiles only the
