@@ -123,8 +123,8 @@ eight-core machine here while other jobs loaded it.
 | `make coverage` | every test run a second time | a merge of the data files of `make test` | `make coverage` |
 
 Both accuracy tests pass with the new draws and keep the peak errors given
-under Measured results. The z3 time of the old run was read from the process list while it
-ran.
+under Measured results. The z3 time of the old run was read from the process
+list while it ran.
 
 Once the first row of a harness has run, a mutant copy compiles only the
 generated C++ files that its mutation changes. For rows M01, M10 and M15
