@@ -1453,6 +1453,7 @@ package gq_time_tests;
     join
     tb.apb[0].idle();
     gq_report::info($sformatf("held access completed after the reset with pslverr %b", err));
+    gq_report::check(err === 1'b0, "a write held over a reset completes without pslverr");
     tb.expect_reg(0, A_LOAD_PERIOD, (err === 1'b0) ? 99 : 1024, '1, $sformatf(
                   "write held over a reset, pslverr %b", err));
     tb.expect_reg(0, A_PPS_WIDTH, 60_000, '1, "PPS_WIDTH after the reset");
