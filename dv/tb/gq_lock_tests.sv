@@ -949,6 +949,12 @@ package gq_lock_tests;
     real theta_diff_peak = 0.0;
     real y_diff_peak = 0.0;
     int unsigned events_read = 0;
+    gq_event_t servo_seen[$];
+    gq_event_t servo_want[$];
+
+    // One Follow_Up whose preciseOriginTimestamp is moved, so that the gate rejects its Sync
+    int unsigned glitch_seq = 0;
+    real glitch_ns = 0.0;
 
     // ingress timestamps of the Syncs against the PHY model
     real t2_peak_locked = 0.0;
@@ -1047,7 +1053,9 @@ package gq_lock_tests;
           fu.kind  = GM_FOLLOW_UP;
           fu.seq   = s.seq;
           fu.stamp = gm.time_at(dep);
-          fu.want  = dep + 1000.0;
+          if (glitch_ns != 0.0 && s.seq == 16'(glitch_seq))
+            fu.stamp = rtime_norm(fu.stamp.sec, fu.stamp.ns + glitch_ns);
+          fu.want = dep + 1000.0;
           schedule(fu);
         end
         if (s.kind == GM_DELAY_RESP) dresp_sent++;
@@ -1155,6 +1163,16 @@ package gq_lock_tests;
           default: ;
         endcase
         if (res.step) model_steps++;
+
+        // Step and outlier records carry t2 and its epoch
+        if (res.step || res.outcome == gq_servo_model_pkg::RES_REJECT) begin
+          gq_event_t want = '0;
+          want.kind = res.step ? EV_SERVO_STEP : EV_SERVO_OUTLIER;
+          want.ts_valid = 1'b1;
+          want.epoch = l.epoch;
+          want.ts = l.ts;
+          servo_want.push_back(want);
+        end
       end
     endfunction
 
@@ -1175,6 +1193,7 @@ package gq_lock_tests;
         events_read++;
         if (ev.kind == EV_TX_TIMESTAMP && ev.msg_type == MSG_DELAY_REQ)
           t3_of[ev.seq_id] = '{ev.ts_valid, ev.epoch, ev.ts};
+        if (ev.kind inside {EV_SERVO_STEP, EV_SERVO_OUTLIER}) servo_seen.push_back(ev);
       end
     endtask
 
@@ -1241,7 +1260,8 @@ package gq_lock_tests;
       schedule(s);
     endfunction
 
-    task automatic run_test(string name, real ppm_value, real offset_value);
+    task automatic run_test(string name, real ppm_value, real offset_value,
+                            int unsigned threshold_ns = 0, int expect_steps = -1);
       logic [31:0] value;
       gq_tod_t set_value;
       gq_rtime_t start_gm;
@@ -1274,6 +1294,7 @@ package gq_lock_tests;
                       ));
 
       set_identity();
+      if (threshold_ns != 0) reg_write(12'(REG_SERVO_PARAM0 + 4 * 4), 32'(threshold_ns));
       reg_write(REG_RX_LATENCY, 32'(longint'(rx_latency_true * UNITS_PER_NS)));
       reg_write(REG_TX_LATENCY, 32'(longint'(tx_latency_true * UNITS_PER_NS)));
       set_ctrl(ROLE_SLAVE, 1'b1, 1'b0, 1'b0);
@@ -1291,6 +1312,7 @@ package gq_lock_tests;
       begin
         gq_cfg_t cfg = '0;
         cfg.servo_param = SERVO_PARAM_RESET;
+        if (threshold_ns != 0) cfg.servo_param[32*4+:32] = 32'(threshold_ns);
         cfg.slew_shift = 5'd13;
         fm = new();
         fm.prm = gq_servo_model_pkg::param_from_cfg(cfg);
@@ -1323,8 +1345,45 @@ package gq_lock_tests;
       read_counter(CNT_SERVO_STEP, value);
       gq_report::info($sformatf(
                       "lock: %s servo steps %0d, float model %0d", name, value, model_steps));
-      gq_report::check(value >= 1, "the initial offset was stepped");
+      if (expect_steps < 0) gq_report::check(value >= 1, "the initial offset was stepped");
+      else
+        gq_report::check(model_steps == expect_steps, $sformatf(
+                         "float model steps %0d times with STEP_THRESHOLD %0d ns, %0d intended",
+                         model_steps,
+                         threshold_ns,
+                         expect_steps
+                         ));
       gq_report::check(value == model_steps, "servo steps as the float model");
+      gq_report::check(servo_seen.size() == servo_want.size(), $sformatf(
+                       "%0d servo step and outlier records, float model %0d",
+                       servo_seen.size(),
+                       servo_want.size()
+                       ));
+      foreach (servo_seen[i]) begin
+        if (i >= servo_want.size()) break;
+        gq_report::check(servo_seen[i] == servo_want[i], $sformatf(
+                         "servo record %0d kind %0d epoch %0d ts %s, float model kind %0d epoch %0d t2 %s",
+                         i,
+                         servo_seen[i].kind,
+                         servo_seen[i].epoch,
+                         ts_str(
+                             servo_seen[i].ts
+                         ),
+                         servo_want[i].kind,
+                         servo_want[i].epoch,
+                         ts_str(
+                             servo_want[i].ts
+                         )
+                         ));
+      end
+      reg_read(REG_STATUS, value);
+      gq_report::check(
+          value[ST_SERVO_STEP] == (model_steps != 0), $sformatf(
+          "STATUS.servo_step %0d with %0d model steps", value[ST_SERVO_STEP], model_steps));
+      gq_report::check(
+          value[ST_SERVO_OUTLIER] == (model_rejects != 0), $sformatf(
+          "STATUS.servo_outlier %0d with %0d model rejects", value[ST_SERVO_OUTLIER], model_rejects
+          ));
       read_counter(CNT_SERVO_OUTLIER, value);
       gq_report::info($sformatf(
                       "lock: %s servo outliers %0d, float model %0d", name, value, model_rejects));
@@ -1415,6 +1474,24 @@ package gq_lock_tests;
         "lock_pos_10us": b.run_test("pos_10us", 100.0, -1.0e4);
         "lock_neg_1s": b.run_test("neg_1s", -100.0, -1.0e9);
         "lock_neg_10us": b.run_test("neg_10us", -100.0, 1.0e4);
+        // Offsets 2% either side of a raised STEP_THRESHOLD, on a shorter window
+        "lock_threshold_step": begin
+          b.syncs = 96;
+          b.run_test("threshold_step", 30.0, -2040.0, 2000, 1);
+        end
+        "lock_threshold_slew": begin
+          b.syncs = 96;
+          b.run_test("threshold_slew", 30.0, 1960.0, 2000, 0);
+        end
+        // A Follow_Up 250 ns off after lock is rejected by the gate
+        "lock_outlier": begin
+          b.syncs = 96;
+          b.glitch_seq = 80;
+          b.glitch_ns = 250.0;
+          b.run_test("outlier", 30.0, 1.0e4);
+          gq_report::check(b.model_rejects == 1, $sformatf(
+                           "float model rejects %0d samples, one intended", b.model_rejects));
+        end
         default: gq_report::error({"unknown test ", test});
       endcase
     end

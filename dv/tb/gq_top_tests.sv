@@ -230,7 +230,7 @@ package gq_top_tests;
                        ));
       for (int i = first; i <= last; i++) begin
         gq_report::check(filled_seen[i] == ((i - first) % 2 == 0), $sformatf(
-                         "frame %0d of tx_out is %s, frames alternate from the first filled one",
+                         "frame %0d of tx_out is %0s, frames alternate from the first filled one",
                          i,
                          filled_seen[i] ? "filled" : "from tx_in"
                          ));
