@@ -99,6 +99,214 @@ work around:
   ``semaphore`` hides the standard package, so the scoreboard names
   ``std::semaphore`` in full.
 
+Release audit
+-------------
+
+The table below lists every feature, invariant, corner case, register group,
+event, counter, error outcome and reset of the specification and the
+requirements, with the top-level tests that check it. A test is named only
+where it compares the item with the port model, the time model, the float
+servo model or the scoreboard, and does not merely exercise it. The frame
+tests (``frm_*``) check every output frame, ``rx_out`` beat, event record,
+counter and the sticky bits of the store and the ingress buffer at each quiet
+point. The time tests (``tod_*``, ``reg_*``, ``sys_*``) check ``tod_*``, every
+bus word, 1PPS out and every APB read of the registers they model in every
+cycle. *Unit only* marks an item that only a unit testbench or a formal run
+checks. *Not checked* marks an item that no test checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Top-level tests
+   * - Outputs low and every ``tready`` and ``pready`` low in reset
+     - ``frm_reset_rx``, ``frm_reset_tx``, ``frm_reset_state``,
+       ``tod_after_reset``, ``reg_reset_access``, ``sys_rx_reset``
+   * - Reset in mid-traffic on each path, frame and access in the first cycle
+       after it
+     - ``frm_reset_rx``, ``frm_reset_tx``, ``frm_reset_state``,
+       ``reg_reset_access``
+   * - Reset of one instance alone, driver and receiver, access in the first
+       cycle after it
+     - ``sys_rx_reset``, ``sys_driver_reset``, ``sys_reset_takeover``,
+       ``sys_random``
+   * - Store, template buffer and event queue empty after a reset that finds
+       them holding state
+     - ``frm_reset_state`` (``match_reset`` in the unit bench)
+   * - Access whose access phase meets the fall of ``rst_n``
+     - ``reg_reset_mid_access``
+   * - Ingress resync at the next start beat, egress resync after ``tlast``,
+       first output frame marked bad
+     - ``frm_reset_rx``, ``frm_reset_tx``, ``frm_reset_state``, and the
+       first frames of every frame test
+   * - Register reset values, access types, ``pslverr``, ``pstrb``,
+       ``prdata`` outside an access
+     - ``reg_reset``, ``reg_bad_addr``, ``reg_sticky``, every time test
+   * - Local counter: load, increment, flywheel at F, ``D_TOD``, reset state
+     - every ``tod_*`` and ``sys_*`` test, ``tod_flywheel``,
+       ``sys_slew_loss``
+   * - Bus word rules, periodic load and ``LOAD_PERIOD`` 0, 1 and 2
+     - every ``tod_*`` test, ``tod_set_time``
+   * - Handover timing and continuity, catch-up abort
+     - ``sys_handover``, ``sys_handover_abort``, ``sys_reset_takeover``,
+       ``tod_flywheel``
+   * - Drive without valid time, ``handover_err``, set-time start, stop
+     - ``tod_set_time``, ``tod_flywheel``, ``sys_driver_reset``,
+       ``reg_sticky``
+   * - ``echo_mismatch``, two drivers, ``time_lost``
+     - ``sys_echo``, ``sys_two_drivers``, ``tod_flywheel``,
+       ``sys_driver_reset``
+   * - Set-time, step, slew, increment, their word and their priority
+     - ``tod_set_time``, ``tod_step``, ``tod_step_burst``, ``tod_slew``,
+       ``tod_freq``, ``tod_cmd_priority``, ``tod_random``
+   * - Nanosecond rollover at 10^9 during a phase step (corner case)
+     - ``tod_step_rollover``
+   * - Software and servo commands in the same cycle
+     - not checked (``tod_cmd_priority`` checks software commands under
+       ``servo_en`` with no servo command pending)
+   * - Epoch of every set-time and step, set-time epoch of an invalid
+       instance
+     - every time test (new-epoch check), ``sys_set_time_epoch``
+   * - All eight time counters identical in every cycle (invariant)
+     - every ``sys_*`` test
+   * - 1PPS out: width, offset, restart, disable
+     - ``tod_pps_out``, ``tod_after_reset``
+   * - 1PPS in: record, ``PPS_*``, ``CNT_PPS_IN``, ``pps_in`` bit
+     - ``tod_pps_in``, ``tod_after_reset``, ``sys_random``
+   * - Snapshot
+     - ``tod_snapshot``, ``tod_after_reset``
+   * - Timestamp capture arithmetic, latencies, lane time, epoch and valid
+       bit
+     - every frame test (``rx_out_tuser`` and records), ``acc_nominal``,
+       ``acc_offset``
+   * - Timestamp error under 50 ps over 100,000 frames each way
+     - ``acc_nominal``, ``acc_offset``
+   * - Parser: every header stack, tags, IHL, fragments, malformed frames
+     - ``frm_stacks``, ``frm_corpus``, ``frm_tx_hold``, ``frm_random_*``
+   * - Ingress delay ``D_RX``, buffer bypass, last-beat sideband
+     - every frame test (cycle-exact ``rx_out`` model)
+   * - Ingress overflow cut, discard and frame limit, ``CNT_RX_OVERFLOW``,
+       ``rx_overflow``
+     - ``frm_rx_overflow``, ``frm_rx_frame_limit``
+   * - Match requests of the ingress path (role, ``servo_en``, domain,
+       parent, requestingPortIdentity)
+     - ``frm_slave_basic``, ``frm_parent_match``, ``frm_random_slave``
+   * - Requests of frames captured without valid time
+     - ``frm_invalid_time``, ``frm_reset_state``
+   * - Templates: slot, lowest free slot, drops (no slot, over 8 beats,
+       abort, wrong type), ``EV_TEMPLATE_DROP`` fields
+     - ``frm_full``, ``frm_tmpl_drop``, ``frm_errors``, ``frm_reset_state``
+   * - Merge: filled and ``tx_in`` frames alternate when both wait
+     - ``frm_merge_alternate``
+   * - Order of ``tx_in`` frames, filled frames in job order
+     - every frame test, ``frm_template_order``
+   * - Rewrite latency ``D_TX``, hold of gapped frames, no hold otherwise,
+       ``tx_in_tready`` rule
+     - every frame test, ``frm_tx_gaps``, ``frm_tx_hold``
+   * - Follow_Up, Delay_Resp and Delay_Req rewrites, saturation, checksum
+       update, zero checksums
+     - ``frm_correction``, ``frm_csum``, ``frm_model``, ``frm_stacks``, and
+       tshark on every captured frame
+   * - Abort flag end to end, MAC error frames
+     - ``frm_errors``, ``frm_random_*``
+   * - Non-PTP frames unchanged at constant latency (invariant)
+     - ``frm_nonptp``, ``frm_tx_hold``, every frame test
+   * - Egress capture: Sync insert, transmit-timestamp event, Delay_Req
+       insert, ``ts_req``
+     - ``frm_master_basic``, ``frm_slave_basic``, ``frm_ts_req``,
+       ``frm_b2b_sync6``
+   * - Role and enables read ``CAPTURE_LAT`` cycles after the last beat
+     - not checked (tests change the role only at quiet points)
+   * - Store outcomes: allocate, complete, duplicate timestamp and template,
+       store full, insert without valid time, lookup hit and miss
+     - ``frm_template_order``, ``frm_full``, ``frm_tmpl_drop``,
+       ``frm_invalid_time``, ``frm_slave_basic``, ``frm_parent_match``,
+       ``frm_random_*``
+   * - Age-out of timestamps and templates, late template, age-out disabled
+     - ``frm_age_role``, ``frm_template_order``, ``frm_errors``
+   * - Flush on a role change
+     - ``frm_age_role``, ``frm_parent_match``
+   * - Age-out and flush timing bounds, flush that finds its entry reused
+     - unit only (``match_age``, ``match_role_flush``, ``match_flush_rate``,
+       ``match_stale_flush``)
+   * - Store arbiter order, FIFO bound, outcome 7 cycles after issue
+     - unit only (``match_arbiter``, ``match_fifo_bound``, formal
+       ``gq_match_arb`` and ``gq_match``)
+   * - Role change while requests are in flight
+     - unit only (``match_rand_roles``)
+   * - sequenceId wrap from 65535 to 0 (corner case)
+     - ``frm_seq_wrap``, ``frm_random_*``
+   * - Template before its Sync's egress timestamp (corner case)
+     - ``frm_template_order``, ``frm_random_master``
+   * - Back-to-back minimum Syncs on double-tagged IPv6 (corner case)
+     - ``frm_b2b_sync6``
+   * - Every egress Sync yields exactly one outcome (invariant)
+     - every frame test (counters and log at each quiet point),
+       ``frm_b2b_sync6``, ``frm_random_master``
+   * - Outcome counters and ``CNT_TX_*``, ``CNT_RX_*`` counters
+     - every frame test
+   * - Servo measurement path, filter and readback ``SERVO_STATE0`` to 5, 14
+       and 15
+     - ``lock_*`` (against the float model after every interval),
+       ``sys_set_time_epoch`` (14 and 15)
+   * - ``SERVO_STATE6`` to 13 (innovation and covariance)
+     - unit only (``servo_*``)
+   * - Servo step when the offset crosses the slew threshold (corner case)
+     - ``lock_threshold_step``, ``lock_threshold_slew``
+       (``servo_step_threshold`` at the exact boundary in the unit bench)
+   * - Servo acquisition, one step, forced step
+     - ``lock_*`` (``servo_acquire_*`` in the unit bench)
+   * - ``EV_SERVO_STEP`` record, ``CNT_SERVO_STEP``, ``servo_step`` bit
+     - ``lock_*``
+   * - Outlier gate, ``EV_SERVO_OUTLIER`` record, ``CNT_SERVO_OUTLIER``,
+       ``servo_outlier`` bit
+     - ``lock_outlier``, ``lock_threshold_slew``, ``lock_*`` (against the
+       float model)
+   * - ``REJECT_LIMIT`` restart of the filter
+     - unit only (``servo_lockout``)
+   * - Servo queue drop and ``CNT_SERVO_MEAS_DROP``, step timeout, inactive
+       servo
+     - unit only (``servo_queue_overflow``, ``servo_epoch``,
+       ``servo_inactive``)
+   * - Servo parameters other than ``STEP_THRESHOLD``
+     - unit only (reset values in ``reg_reset``)
+   * - Servo within 0.1 ns and 0.01 ppb of the float model over 4,096
+       updates
+     - unit only (``servo_*``); ``lock_*`` compare 192 updates
+   * - Locked time error under 2 ns
+     - ``lock_pos_1s``, ``lock_pos_10us``, ``lock_neg_1s``,
+       ``lock_neg_10us``
+   * - Sticky bits, write-one-to-clear, set meeting clear, ``irq``
+     - ``reg_sticky``, ``tod_pps_in``, ``tod_evq_full``, every frame test
+       (``store_full``, ``template_drop``, ``rx_overflow``,
+       ``evq_overflow``)
+   * - Several increments of one counter in one cycle, read latency
+     - unit only (``regs_unit_counters``)
+   * - Counter wrap at 2^32
+     - not checked
+   * - Event queue: order, full-queue drop, pop meeting a record, account
+     - ``tod_evq_full``, ``frm_b2b_sync6``, every frame test
+   * - Event queue source buffers and round robin between sources
+     - unit only (``regs_unit_evq``, formal ``gq_regs_evq``)
+   * - Template slot freed and taken in the same cycle
+     - unit only (formal ``gq_fup``)
+
+``frm_reset_state`` resets the instance in mid-traffic while the store holds
+26 entries, 8 template slots are taken and the event queue holds 6 records.
+It reads ``EVQ_STATUS`` in the first cycle after the reset, and then sends 16
+templates for keys from before the reset, which must all wait as early
+templates in free slots, and frames captured before the time is valid again,
+which must issue no request. ``frm_merge_alternate`` queues six filled
+Delay_Resp frames behind a stalled ``tx_out`` while ``tx_in`` holds a
+backlog. From the first filled frame on, the two kinds must alternate, and at
+most one ``tx_in`` frame accepted after the stall may leave ahead of the first
+filled frame. ``lock_threshold_step`` and ``lock_threshold_slew`` raise
+``STEP_THRESHOLD`` to 2,000 ns and start 2,040 ns and 1,960 ns off, so that
+the acquisition decides on either side of it. ``lock_outlier`` moves one
+Follow_Up by 250 ns after lock. Every lock test compares the servo's step and
+outlier records, its counters and its sticky bits with the float model.
+
 Coverage
 --------
 
