@@ -307,6 +307,29 @@ the acquisition decides on either side of it. ``lock_outlier`` moves one
 Follow_Up by 250 ns after lock. Every lock test compares the servo's step and
 outlier records, its counters and its sticky bits with the float model.
 
+Each new test was run against a copy of the testbench or the RTL with one
+fault, and fails on it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Fault in the copy
+     - Result
+   * - ``frm_reset_state``
+     - the port model keeps its store entries over a reset
+     - fails with 38 errors (flush records and fills that the design
+       does not produce)
+   * - ``frm_merge_alternate``
+     - the merge records the ``tx_in`` frame as the last source at every
+       decision (one line of ``gq_tx_merge.sv``)
+     - fails, order ``FFFFFF`` instead of ``FtFtFtFtFtF``;
+       ``frm_template_order`` passes on the same copy
+   * - ``lock_threshold_slew``
+     - the float model keeps ``STEP_THRESHOLD`` at its reset value
+     - fails with 84 errors (the model steps, the design slews)
+
 Coverage
 --------
 
