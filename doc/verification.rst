@@ -329,6 +329,14 @@ fault, and fails on it:
    * - ``lock_threshold_slew``
      - the float model keeps ``STEP_THRESHOLD`` at its reset value
      - fails with 84 errors (the model steps, the design slews)
+   * - ``lock_threshold_step``
+     - the float model takes a threshold 100 ns above the register
+     - fails with 77 errors (the model slews, the design steps)
+   * - ``lock_outlier``
+     - the float model sees the moved Follow_Up without its 250 ns, and
+       the Delay_Resp of the same sequenceId 250 ns early
+     - fails with 13 errors (readback differs from Sync 80 on, and the
+       outlier record names another Sync)
 
 Coverage
 --------
