@@ -168,20 +168,23 @@ module gq_capture
     end
   end
 
+  // Hold the result until the next capture
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid    <= 1'b0;
       out_ts_valid <= 1'b0;
       out_epoch    <= '0;
     end else begin
-      out_valid    <= s3_valid;
-      out_ts_valid <= s3_ts_valid;
-      out_epoch    <= s3_epoch;
+      out_valid <= s3_valid;
+      if (s3_valid) begin
+        out_ts_valid <= s3_ts_valid;
+        out_epoch    <= s3_epoch;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    out_ts <= ts_next;
+    if (s3_valid) out_ts <= ts_next;
   end
 
 endmodule

@@ -25,9 +25,11 @@ module gq_rx
 
   localparam int unsigned BUF_DEPTH = 64;
   localparam int unsigned BUF_FRAMES = BUF_DEPTH / 2;
+  localparam int unsigned BYTE_W = $clog2(KEEP_W);
   localparam int unsigned RAM_TILE_W = 64;
-  localparam int unsigned BEAT_W = DATA_W + KEEP_W + 2;
-  localparam int unsigned TAG_W = (BEAT_W + RAM_TILE_W - 1) / RAM_TILE_W * RAM_TILE_W - BEAT_W;
+  localparam int unsigned RAM_TILES = 6;
+  localparam int unsigned BEAT_W = DATA_W + BYTE_W + 2;
+  localparam int unsigned TAG_W = RAM_TILES * RAM_TILE_W - BEAT_W;
 
   // The last beat picks up the capture and the parse result in fixed cycles
   if (D_RX != CAPTURE_LAT || PARSE_LAT + 1 != D_RX) begin : g_latency_check
@@ -35,18 +37,17 @@ module gq_rx
   end
 
   typedef struct packed {
-    logic              sof;
     logic              last;
     logic              err;
-    logic [KEEP_W-1:0] keep;
+    logic [BYTE_W-1:0] last_byte;
     logic [DATA_W-1:0] data;
   } beat_t;
 
-  // The low sideband bits fill the last 64-bit macro column of the beat RAM on each beat,
-  // so the sideband FIFO holds only the rest.
+  // Each beat carries all but the top sideband bits in the spare columns of the beat RAM,
+  // so the frame FIFO holds only those few.
   typedef struct packed {
     logic [TAG_W-1:0]  tag;
-    logic [KEEP_W-1:0] keep;
+    logic [BYTE_W-1:0] last_byte;
     logic [DATA_W-1:0] data;
   } payload_t;
 
@@ -54,10 +55,9 @@ module gq_rx
     gq_class_t   cls;
     logic [7:0]  domain;
     logic [63:0] corr;
-    logic [79:0] src_port;
+    logic [79:0] key_port;
     logic [15:0] seq_id;
     gq_ptp_ts_t  body_ts;
-    logic [79:0] req_port;
   } frame_t;
 
   typedef struct packed {
@@ -72,6 +72,26 @@ module gq_rx
   } side_t;
 
   localparam int unsigned QUEUED_W = $bits(side_t) - TAG_W;
+
+  // Code tkeep as its last byte, which needs contiguous tkeep
+  function automatic logic [BYTE_W-1:0] keep_last_byte(input logic [KEEP_W-1:0] keep);
+    logic [  KEEP_W:0] ones;
+    logic [BYTE_W-1:0] last_byte;
+    ones = {1'b0, keep};
+    last_byte = '0;
+    for (int unsigned bit_index = 0; bit_index < BYTE_W; bit_index++) begin
+      for (int unsigned edge_at = 1 << bit_index; edge_at < KEEP_W; edge_at += 2 << bit_index) begin
+        last_byte[bit_index] |= ones[edge_at] && !ones[edge_at+(1<<bit_index)];
+      end
+    end
+    return last_byte;
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] last_byte_keep(input logic [BYTE_W-1:0] last_byte);
+    logic [KEEP_W-1:0] keep;
+    for (int unsigned i = 0; i < KEEP_W; i++) keep[i] = BYTE_W'(i) <= last_byte;
+    return keep;
+  endfunction
 
   // Accept every beat, resync at a start mark after reset
   logic synced;
@@ -148,10 +168,9 @@ module gq_rx
 
   always_ff @(posedge clk) begin
     delay_beat[0] <= '{
-        sof: sof,
         last: rx_in_tlast,
         err: rx_in_tuser.err,
-        keep: rx_in_tkeep,
+        last_byte: keep_last_byte(rx_in_tkeep),
         data: rx_in_tdata
     };
     for (int i = 1; i < D_RX; i++) delay_beat[i] <= delay_beat[i-1];
@@ -172,10 +191,9 @@ module gq_rx
           cls: parse.cls,
           domain: parse.domain,
           corr: parse.corr,
-          src_port: parse.src_port,
+          key_port: (parse.cls.msg_type == MSG_DELAY_RESP) ? parse.req_port : parse.src_port,
           seq_id: parse.seq_id,
-          body_ts: parse.body_ts,
-          req_port: parse.req_port
+          body_ts: parse.body_ts
       };
       parent_match[0] <= parse.src_port[31:0] == cfg.cfg.parent_id[31:0];
       parent_match[1] <= parse.src_port[63:32] == cfg.cfg.parent_id[63:32];
@@ -187,15 +205,13 @@ module gq_rx
     end
   end
 
-  // Pick the frame's timestamp at the exit of the delay
-  stamp_t stamp_q;
+  // The capture holds its result from the start beat's exit until the next frame's, which
+  // covers every beat of the frame because D_RX equals CAPTURE_LAT.
   stamp_t stamp;
+  logic   unused_cap_valid;
 
-  always_ff @(posedge clk) begin
-    if (cap_valid) stamp_q <= cap_stamp;
-  end
-
-  assign stamp = exit_beat.sof ? cap_stamp : stamp_q;
+  assign stamp = cap_stamp;
+  assign unused_cap_valid = cap_valid;
 
   // Output buffer with overflow cut
   logic                           fresh;
@@ -211,7 +227,11 @@ module gq_rx
   payload_t                       exit_payload;
   logic                           rx_out_tvalid_int;
 
-  assign exit_payload = '{tag: side[TAG_W-1:0], keep: exit_beat.keep, data: exit_beat.data};
+  assign exit_payload = '{
+          tag: side[TAG_W-1:0],
+          last_byte: exit_beat.last_byte,
+          data: exit_beat.data
+      };
 
   // A cut frame is not classified because its parse ends after the cut
   always_comb begin
@@ -265,7 +285,7 @@ module gq_rx
 
   assign rx_out_tvalid = rx_out_tvalid_int && rst_n;
   assign rx_out_tdata  = out_payload.data;
-  assign rx_out_tkeep  = out_payload.keep;
+  assign rx_out_tkeep  = last_byte_keep(out_payload.last_byte);
   assign rx_out_tlast  = out_last;
   assign rx_out_tuser  = out_user;
 
@@ -287,7 +307,7 @@ module gq_rx
         key: '{
             mcls: CLS_SYNC_RX,
             domain: frame.domain,
-            port_id: frame.src_port,
+            port_id: frame.key_port,
             seq_id: frame.seq_id
         },
         ts_valid: stamp.ts_valid,
@@ -309,10 +329,9 @@ module gq_rx
         req.op    = OP_LOOKUP;
       end
       MSG_DELAY_RESP: begin
-        req_valid       = frame_good && slave_servo && (&port_match);
-        req.op          = OP_LOOKUP;
-        req.key.mcls    = CLS_DREQ_TX;
-        req.key.port_id = frame.req_port;
+        req_valid    = frame_good && slave_servo && (&port_match);
+        req.op       = OP_LOOKUP;
+        req.key.mcls = CLS_DREQ_TX;
       end
       default:  req_valid = 1'b0;
     endcase

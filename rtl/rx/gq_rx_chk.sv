@@ -5,8 +5,12 @@ module gq_rx_chk
 (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     rx_in_tvalid,
     input logic                     rx_in_tready,
+    input logic [       KEEP_W-1:0] rx_in_tkeep,
+    input logic                     rx_in_tlast,
     input logic                     rx_out_tvalid,
+    input logic [       KEEP_W-1:0] rx_out_tkeep,
     input logic                     rx_out_tlast,
     input logic [RX_OUT_USER_W-1:0] rx_out_tuser,
     input logic                     take,
@@ -14,7 +18,6 @@ module gq_rx_chk
     input logic                     cap_valid,
     input logic                     parse_valid,
     input logic                     exit_valid,
-    input logic                     exit_sof,
     input logic                     exit_last,
     input logic                     cut,
     input logic                     overflow,
@@ -32,9 +35,18 @@ module gq_rx_chk
   a_out_idle_in_reset :
   assert property (@(posedge clk) !rst_n |-> !rx_out_tvalid);
 
+  // Beats keep tkeep as the last byte, which needs contiguous tkeep
+  a_keep_full :
+  assert property (disable iff (!rst_n) rx_in_tvalid && !rx_in_tlast |-> rx_in_tkeep == '1);
+  a_keep_contiguous :
+  assert property (disable iff (!rst_n)
+      rx_in_tvalid && rx_in_tlast |-> rx_in_tkeep[0] && (((rx_in_tkeep + 1'b1) & rx_in_tkeep) == '0));
+  a_out_keep :
+  assert property (disable iff (!rst_n) rx_out_tvalid && !rx_out_tlast |-> rx_out_tkeep == '1);
+
   // Capture and parse results line up with the delayed beats
   a_capture_on_sof :
-  assert property (disable iff (!rst_n) cap_valid == (exit_valid && exit_sof));
+  assert property (disable iff (!rst_n) cap_valid == $past(sof, D_RX));
   a_parse_before_last :
   assert property (disable iff (!rst_n) exit_valid && exit_last |-> $past(parse_valid));
   a_sof_is_taken :
