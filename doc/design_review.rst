@@ -187,5 +187,14 @@ synthesis run is ``make synth``.
      - medium
      - The FIFO has 32 entries. A frame whose first beat enters while the
        last beats of 32 frames are held is discarded whole and counted, as
-       at the beat limit.
-     - ``frm_rx_frame_limit``, ``frm_rx_overflow``
+       at the beat limit. The beat RAM keeps ``tkeep`` as a last-byte index
+       and is six macros wide, so each beat carries 121 of the 125 sideband
+       bits and the FIFO keeps 4 bits a frame. A FIFO in flops costs more
+       than the macro it saves: gq_rx alone has 18,956 cells, 4,573 flops
+       and 4,434 um² with six macros, against 29,653 cells, 6,493 flops and
+       5,631 um² with five macros and a 68-bit FIFO, and 35,214 cells, 7,665
+       flops and 6,427 um² with five macros and the whole 95-bit rest of the
+       sideband in the FIFO. Macros are counted at their LEF area of
+       234 um².
+     - ``frm_rx_frame_limit``, ``frm_rx_overflow``, ``make synth`` (gq_rx
+       alone)

@@ -547,7 +547,9 @@ which that beat entered. While ``rx_out_tready`` is high, every beat
 therefore leaves exactly ``D_RX`` cycles after it arrived, with the gaps of
 ``rx_in`` preserved. Frame contents never change except where a frame is cut
 below. Frames are delimited by ``tlast``, and the ``start`` bit is only used
-to find the first frame after reset.
+to find the first frame after reset. The buffer stores ``tkeep`` as the index
+of the last byte, so ``rx_out_tkeep`` equals ``rx_in_tkeep`` only for beats
+that keep the ``tkeep`` rule of `Streams`_.
 
 Buffer occupancy is counted at the start of a cycle, before that cycle's
 ``rx_out`` transfer. A beat that enters while 63 beats are held is written

@@ -171,13 +171,13 @@ this version.
   below, so the synthesis figures above describe the design before them.
 - Area: the request and record storage was narrowed to the fields its
   readers use. The egress path, the event queue's source buffers, the time
-  counter's master path and the match store pipeline were narrowed, and the rx
-  output buffer moved its frame sideband into a 32-entry frame FIFO, so its
-  beat RAM fits five RAM macros instead of seven. The rx frame FIFO holds
-  about 3,000 flop bits, more than the two macros it replaces, and the match
-  store's CAM keys and request FIFOs, the largest flop storage left, are
-  unchanged in size. The figures of these changes have not been measured
-  with `make synth`.
+  counter's master path and the match store pipeline were narrowed. The
+  match store's CAM keys and request FIFOs, the largest flop storage left,
+  are unchanged in size. The figures of these changes have not been measured
+  with `make synth`, except for gq_rx: its output buffer keeps `tkeep` as a
+  last-byte index and carries all but 4 sideband bits of a frame in a
+  six-macro beat RAM, and the unit alone synthesizes to 18,956 cells, 4,573
+  flops, 4,405 um² and 6 RAM macros (design review, R3-4).
 - Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
   (about 100,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
   before the area changes) need reduced sizes or more memory than the 24 GB
@@ -198,9 +198,9 @@ this version.
   the 64-entry store only for 8 cycles and only for its entry properties.
   Every other property is proved by k-induction. The M26 equivalence proof
   runs on the match block at 4 entries.
-- The egress path stores `tkeep` as a last-byte index, so `tx_in` must keep
-  the `tkeep` rule of the specification (all ones except on the last beat,
-  contiguous from bit 0 there). `gq_tx_chk` checks it.
+- Both paths store `tkeep` as a last-byte index, so `rx_in` and `tx_in` must
+  keep the `tkeep` rule of the specification (all ones except on the last
+  beat, contiguous from bit 0 there). `gq_rx_chk` and `gq_tx_chk` check it.
 - The accuracy tests (`acc_*`) draw every burst with `randomize()` and take
   several minutes each, far longer than before. The whole check command took
   56 minutes on eight cores here, of which `make mutants` and
