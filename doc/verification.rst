@@ -288,7 +288,7 @@ Harnesses
      - none
    * - ``gq_rx_buf``
      - ``PAYLOAD_W`` 2, ``SIDE_W`` 2, ``DEPTH`` 4 and 8 with ``FRAMES`` 2
-       and 4 (the ingress path uses 318-bit payloads, 95-bit sidebands, 64
+       and 4 (the ingress path uses 382-bit payloads, 4-bit sidebands, 64
        beats and 32 frames)
      - none
    * - ``gq_regs_evq``
