@@ -73,7 +73,8 @@ module gq_rx
 
   localparam int unsigned QUEUED_W = $bits(side_t) - TAG_W;
 
-  // Code tkeep as its last byte, which needs contiguous tkeep
+  // Code tkeep as its last byte, which needs contiguous tkeep. Index bit b is set where the
+  // run of ones ends at a byte whose index has bit b set, which keeps the code two levels deep.
   function automatic logic [BYTE_W-1:0] keep_last_byte(input logic [KEEP_W-1:0] keep);
     logic [  KEEP_W:0] ones;
     logic [BYTE_W-1:0] last_byte;
