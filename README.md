@@ -253,6 +253,13 @@ this version.
   would either save nothing in the worst case or need a search of a RAM.
   The other figures of these changes have not been measured with
   `make synth`.
+  counter's master path and the match store pipeline were narrowed. The
+  match store's CAM keys and request FIFOs, the largest flop storage left,
+  are unchanged in size. The figures of these changes have not been measured
+  with `make synth`, except for gq_rx: its output buffer keeps `tkeep` as a
+  last-byte index and carries all but 4 sideband bits of a frame in a
+  six-macro beat RAM, and the unit alone synthesizes to 18,956 cells, 4,573
+  flops, 4,405 um² and 6 RAM macros (design review, R3-4).
 - Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
   (about 69,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
   before the area changes) need reduced sizes or more memory than the 24 GB
@@ -289,3 +296,11 @@ this version.
   eight cores here, of which `make mutants` and `make coverage` took about 18
   minutes each. The coverage and mutant figures under Measured results were
   taken before these changes.
+- Both paths store `tkeep` as a last-byte index, so `rx_in` and `tx_in` must
+  keep the `tkeep` rule of the specification (all ones except on the last
+  beat, contiguous from bit 0 there). `gq_rx_chk` and `gq_tx_chk` check it.
+- The accuracy tests (`acc_*`) draw every burst with `randomize()` and take
+  several minutes each, far longer than before. The whole check command took
+  56 minutes on eight cores here, of which `make mutants` and
+  `make coverage` took about 18 minutes each, and it has not been timed on
+  two cores.
