@@ -6,7 +6,7 @@ the requirements and the plan. They worked concrete cases through the plan
 and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
-cover it. R3-1 to R3-4 were found after the RTL was written, R3-1 by a
+cover it. R3-1 to R3-5 were found after the RTL was written, R3-1 by a
 review of the landed design and the others during the design work. For each,
 the specification and the reference model were changed together, and the RTL
 where it was at fault. Every test named here runs in ``make test``, and the
@@ -189,3 +189,21 @@ synthesis run is ``make synth``.
        last beats of 32 frames are held is discarded whole and counted, as
        at the beat limit.
      - ``frm_rx_frame_limit``, ``frm_rx_overflow``
+   * - R3-5
+     - The servo keeps its 32 registers of 64 bits in flops with two read
+       ports, and it synthesizes to about 45,000 cells, more than a layout
+       session can route. Moved into a RAM that is not cleared, the
+       registers would give the first Sync after the servo becomes active
+       the frequency and slew sum of an earlier active period, or the RAM's
+       power-up contents.
+     - medium
+     - The registers sit in one ``fakeregfile_128x64`` behind
+       ``gq_ram_1r1w``, using 32 of its 128 words. ra is read while the
+       instruction is fetched and rb in the first cycle of the operation. A
+       bit per register, cleared with the servo, marks it written, and an
+       unwritten register reads zero. The seven registers of the readback
+       are copied as they are written. The multiplier uses radix-4 Booth
+       digits and a carry-save tree, and its latency fell from 7 to 5
+       cycles.
+     - every ``servo_*`` test, ``servo_inactive`` (disable, role change
+       and reset in mid-update), ``make synth`` (gq_servo alone)

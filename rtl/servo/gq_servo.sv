@@ -34,6 +34,7 @@ module gq_servo
   // Sequencer and program
   logic                              pop;
   logic        [           PC_W-1:0] pc;
+  logic                              fetch;
   instr_t                            prog_instr;
   instr_t                            instr;
   logic                              mac_start;
@@ -109,6 +110,7 @@ module gq_servo
       .local_epoch  (time_in.epoch),
       .reject_limit (cfg.cfg.servo_param[5*32+8+:8]),
       .pc           (pc),
+      .fetch        (fetch),
       .prog_instr   (prog_instr),
       .instr        (instr),
       .mac_start    (mac_start),
@@ -131,6 +133,8 @@ module gq_servo
   gq_servo_mac u_mac (
       .clk       (clk),
       .rst_n     (unit_rst_n),
+      .fetch     (fetch),
+      .fetch_ra  (prog_instr.ra),
       .start     (mac_start),
       .instr     (instr),
       .load_value(load_value),
@@ -151,7 +155,12 @@ module gq_servo
   );
 
   // Commands, records, counts and readback go out only while active
-  assign cmd.cmd = active ? seq_cmd : '0;
+  always_comb begin
+    cmd.cmd      = seq_cmd;
+    cmd.cmd.incr = seq_cmd.incr && active;
+    cmd.cmd.slew = seq_cmd.slew && active;
+    cmd.cmd.step = seq_cmd.step && active;
+  end
 
   // Gather the readback words
   always_comb begin

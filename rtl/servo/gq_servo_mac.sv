@@ -5,10 +5,14 @@ module gq_servo_mac
 #(
     localparam int unsigned ACC_WORDS = 4,
     localparam int unsigned COUNT_W   = 5,
-    localparam int unsigned DIV_STEPS = 63
+    localparam int unsigned DIV_STEPS = 63,
+    localparam int unsigned RF_DEPTH  = 128,
+    localparam int unsigned RF_ADDR_W = $clog2(RF_DEPTH)
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
+    input  logic                 fetch,
+    input  logic   [  REG_W-1:0] fetch_ra,
     input  logic                 start,
     input  instr_t               instr,
     input  logic   [VALUE_W-1:0] load_value,
@@ -30,6 +34,7 @@ module gq_servo_mac
 
   typedef enum logic [3:0] {
     P_IDLE,
+    P_READ_B,
     P_ADD,
     P_MUL,
     P_DIV_INIT,
@@ -37,8 +42,7 @@ module gq_servo_mac
     P_DIV_HIGH,
     P_MSB,
     P_FIN_SHIFT,
-    P_FIN_FIT_LOW,
-    P_FIN_FIT_HIGH,
+    P_FIN_FIT,
     P_FIN_WRITE
   } phase_e;
 
@@ -47,15 +51,30 @@ module gq_servo_mac
   localparam logic [COUNT_W-1:0] ISSUE_1 = COUNT_W'(4);
   localparam logic [COUNT_W-1:0] ISSUE_2 = COUNT_W'(7);
   localparam logic [COUNT_W-1:0] ISSUE_3 = COUNT_W'(10);
-  localparam logic [COUNT_W-1:0] ACC_FIRST = COUNT_W'(MUL_LAT + 1);
-  localparam logic [COUNT_W-1:0] ACC_LAST = COUNT_W'(MUL_LAT + 12);
+  localparam logic [COUNT_W-1:0] ACC_FIRST = COUNT_W'(MUL_LAT);
+  localparam logic [COUNT_W-1:0] ACC_LAST = COUNT_W'(MUL_LAT + 11);
 
-  // Register file, register 0 reads zero
-  logic        [VALUE_W-1:0] regs_q           [     REGS];
-  logic        [VALUE_W-1:0] a_value;
-  logic        [VALUE_W-1:0] b_value;
+  // Register file with one read port, register 0 reads zero
+  logic                      read_en;
+  logic        [  REG_W-1:0] read_reg;
+  logic        [VALUE_W-1:0] read_data;
+  logic        [   REGS-1:0] written_q;
+  logic                      read_written_q;
+  logic        [VALUE_W-1:0] operand;
+  logic        [VALUE_W-1:0] a_q;
+  logic        [VALUE_W-1:0] b_q;
   logic                      write_en;
   logic        [VALUE_W-1:0] write_value;
+  logic                      write_reg;
+
+  // Readback copies of the published registers
+  logic        [VALUE_W-1:0] theta_est_q;
+  logic        [VALUE_W-1:0] freq_q;
+  logic        [VALUE_W-1:0] delay_q;
+  logic        [VALUE_W-1:0] innovation_q;
+  logic        [VALUE_W-1:0] p11_q;
+  logic        [VALUE_W-1:0] p12_q;
+  logic        [VALUE_W-1:0] p22_q;
 
   // Sequencing
   phase_e                    phase_q;
@@ -77,7 +96,6 @@ module gq_servo_mac
   logic signed [  MUL_W-1:0] mul_a;
   logic signed [  MUL_W-1:0] mul_b;
   logic signed [ PROD_W-1:0] mul_product;
-  logic        [ PROD_W-1:0] hold_q;
   logic        [ WORD_W-1:0] hold_word        [ACC_WORDS];
   logic        [        3:0] acc_index;
   logic        [        1:0] word_index;
@@ -94,8 +112,9 @@ module gq_servo_mac
   logic        [        4:0] msb_index_high_q;
   logic        [        4:0] msb_index_low_q;
 
-  // Result extraction and saturation
-  logic        [ WORD_W-1:0] shifted          [ACC_WORDS];
+  // Result extraction and saturation, two words per cycle
+  logic        [        2:0] window_base;
+  logic        [ WORD_W-1:0] shifted          [        2];
   logic        [VALUE_W-1:0] result_q;
   logic                      fit_low_q;
   logic                      fit_high_q;
@@ -132,12 +151,46 @@ module gq_servo_mac
     acc_word = (index < 3'(ACC_WORDS)) ? acc[index[1:0]] : {WORD_W{acc[ACC_WORDS-1][WORD_W-1]}};
   endfunction
 
-  // Read the operands
-  assign a_value  = regs_q[instr.ra];
-  assign b_value  = regs_q[instr.rb];
-  assign ra_value = a_value;
+  // Read ra while the instruction is fetched and rb in the first cycle of an operation
+  assign read_en  = fetch || (phase_q == P_IDLE && start);
+  assign read_reg = fetch ? fetch_ra : instr.rb;
+
+  // Use the 128-word macro, the smallest one-read one-write macro that the
+  // wrapper maps. Registers take words 0 to 31, and the rest stay unused.
+  gq_ram_1r1w #(
+      .WIDTH(VALUE_W),
+      .DEPTH(RF_DEPTH)
+  ) u_regs (
+      .clk    (clk),
+      .wr_en  (write_reg),
+      .wr_addr(RF_ADDR_W'(instr.rd)),
+      .wr_data(write_value),
+      .rd_en  (read_en),
+      .rd_addr(RF_ADDR_W'(read_reg)),
+      .rd_data(read_data)
+  );
+
+  // Registers never written since reset read zero, so the RAM needs no clearing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q      <= '0;
+      read_written_q <= 1'b0;
+    end else begin
+      if (write_reg) written_q[instr.rd] <= 1'b1;
+      if (read_en) read_written_q <= written_q[read_reg];
+    end
+  end
+
+  assign operand  = read_written_q ? read_data : '0;
+  assign ra_value = operand;
   assign shift    = instr.shift_var ? shift_q : instr.imm[SHIFT_W-1:0];
   assign single   = instr.op inside {OP_LD, OP_POW2, OP_SETSH};
+
+  // Hold both operands for the operation
+  always_ff @(posedge clk) begin
+    if (phase_q == P_IDLE && start) a_q <= operand;
+    if (phase_q == P_READ_B) b_q <= operand;
+  end
 
   // Multiply one pair of 32-bit halves per issue cycle
   always_comb begin
@@ -148,23 +201,23 @@ module gq_servo_mac
       unique case (count_q)
         ISSUE_0: begin
           mul_issue = 1'b1;
-          mul_a = {4'd0, a_value[WORD_W-1:0]};
-          mul_b = {4'd0, b_value[WORD_W-1:0]};
+          mul_a = {4'd0, a_q[WORD_W-1:0]};
+          mul_b = {4'd0, b_q[WORD_W-1:0]};
         end
         ISSUE_1: begin
           mul_issue = 1'b1;
-          mul_a = {4'd0, a_value[WORD_W-1:0]};
-          mul_b = {{4{b_value[VALUE_W-1]}}, b_value[VALUE_W-1:WORD_W]};
+          mul_a = {4'd0, a_q[WORD_W-1:0]};
+          mul_b = {{4{b_q[VALUE_W-1]}}, b_q[VALUE_W-1:WORD_W]};
         end
         ISSUE_2: begin
           mul_issue = 1'b1;
-          mul_a = {{4{a_value[VALUE_W-1]}}, a_value[VALUE_W-1:WORD_W]};
-          mul_b = {4'd0, b_value[WORD_W-1:0]};
+          mul_a = {{4{a_q[VALUE_W-1]}}, a_q[VALUE_W-1:WORD_W]};
+          mul_b = {4'd0, b_q[WORD_W-1:0]};
         end
         ISSUE_3: begin
           mul_issue = 1'b1;
-          mul_a = {{4{a_value[VALUE_W-1]}}, a_value[VALUE_W-1:WORD_W]};
-          mul_b = {{4{b_value[VALUE_W-1]}}, b_value[VALUE_W-1:WORD_W]};
+          mul_a = {{4{a_q[VALUE_W-1]}}, a_q[VALUE_W-1:WORD_W]};
+          mul_b = {{4{b_q[VALUE_W-1]}}, b_q[VALUE_W-1:WORD_W]};
         end
         default: ;
       endcase
@@ -182,10 +235,12 @@ module gq_servo_mac
   );
 
   // Split the held product into sign-extended words
-  assign hold_word[0] = hold_q[WORD_W-1:0];
-  assign hold_word[1] = hold_q[2*WORD_W-1:WORD_W];
-  assign hold_word[2] = {{(3 * WORD_W - PROD_W) {hold_q[PROD_W-1]}}, hold_q[PROD_W-1:2*WORD_W]};
-  assign hold_word[3] = {WORD_W{hold_q[PROD_W-1]}};
+  assign hold_word[0] = mul_product[WORD_W-1:0];
+  assign hold_word[1] = mul_product[2*WORD_W-1:WORD_W];
+  assign hold_word[2] = {
+    {(3 * WORD_W - PROD_W) {mul_product[PROD_W-1]}}, mul_product[PROD_W-1:2*WORD_W]
+  };
+  assign hold_word[3] = {WORD_W{mul_product[PROD_W-1]}};
 
   // Map an accumulate cycle to a product word and an accumulator word
   always_comb begin
@@ -231,10 +286,8 @@ module gq_servo_mac
     add_cin = 1'b0;
     unique case (phase_q)
       P_ADD: begin
-        add_x = (count_q < COUNT_W'(2)) ? a_value[WORD_W*count_q[0]+:WORD_W] :
-            {WORD_W{a_value[VALUE_W-1]}};
-        add_y = (count_q < COUNT_W'(2)) ? b_value[WORD_W*count_q[0]+:WORD_W] :
-            {WORD_W{b_value[VALUE_W-1]}};
+        add_x = (count_q < COUNT_W'(2)) ? a_q[WORD_W*count_q[0]+:WORD_W] : {WORD_W{a_q[VALUE_W-1]}};
+        add_y = (count_q < COUNT_W'(2)) ? b_q[WORD_W*count_q[0]+:WORD_W] : {WORD_W{b_q[VALUE_W-1]}};
         if (instr.op == OP_SUB) add_y = ~add_y;
         add_cin = (count_q == '0) ? (instr.op == OP_SUB) : carry_q;
       end
@@ -245,12 +298,12 @@ module gq_servo_mac
       end
       P_DIV_LOW: begin
         add_x   = div_rem_q[WORD_W-1:0];
-        add_y   = ~a_value[WORD_W-1:0];
+        add_y   = ~a_q[WORD_W-1:0];
         add_cin = 1'b1;
       end
       P_DIV_HIGH: begin
         add_x   = div_rem_q[VALUE_W-1:WORD_W];
-        add_y   = ~a_value[VALUE_W-1:WORD_W];
+        add_y   = ~a_q[VALUE_W-1:WORD_W];
         add_cin = carry_q;
       end
       default: ;
@@ -262,11 +315,13 @@ module gq_servo_mac
   // Keep the remainder when it is below the divisor, then double it
   assign div_rem_next = add_sum[WORD_W] ? {add_sum[WORD_W-1:0], div_low_q} : div_rem_q;
 
-  // Shift the accumulator right by the instruction's shift
+  // Shift the accumulator right, the result words first and the fit words next
+  assign window_base = 3'(shift[6:5]) + ((phase_q == P_FIN_FIT) ? 3'd2 : 3'd0);
+
   always_comb begin
-    for (int k = 0; k < ACC_WORDS; k++) begin
-      shifted[k] = WORD_W'({acc_word(3'(shift[6:5]) + 3'(k + 1), acc_q),
-                            acc_word(3'(shift[6:5]) + 3'(k), acc_q)} >> shift[4:0]);
+    for (int k = 0; k < 2; k++) begin
+      shifted[k] = WORD_W'({acc_word(window_base + 3'(k + 1), acc_q),
+                            acc_word(window_base + 3'(k), acc_q)} >> shift[4:0]);
     end
   end
 
@@ -325,15 +380,15 @@ module gq_servo_mac
           count_q <= '0;
           if (start) begin
             unique case (instr.op)
-              OP_ADD, OP_SUB: phase_q <= P_ADD;
-              OP_MUL: phase_q <= P_MUL;
+              OP_ADD, OP_SUB, OP_MUL: phase_q <= P_READ_B;
               OP_DIV: phase_q <= P_DIV_INIT;
               OP_MSB: phase_q <= P_MSB;
-              OP_SETSH: shift_q <= a_value[SHIFT_W-1:0] + instr.imm[SHIFT_W-1:0];
+              OP_SETSH: shift_q <= operand[SHIFT_W-1:0] + instr.imm[SHIFT_W-1:0];
               default: ;
             endcase
           end
         end
+        P_READ_B: phase_q <= (instr.op == OP_MUL) ? P_MUL : P_ADD;
         P_ADD: begin
           carry_q <= add_sum[WORD_W];
           count_q <= count_q + COUNT_W'(1);
@@ -357,20 +412,18 @@ module gq_servo_mac
           phase_q    <= (div_step_q == 6'(DIV_STEPS - 1)) ? P_FIN_SHIFT : P_DIV_LOW;
         end
         P_MSB: phase_q <= P_IDLE;
-        P_FIN_SHIFT: phase_q <= P_FIN_FIT_LOW;
-        P_FIN_FIT_LOW: phase_q <= P_FIN_FIT_HIGH;
-        P_FIN_FIT_HIGH: phase_q <= P_FIN_WRITE;
+        P_FIN_SHIFT: phase_q <= P_FIN_FIT;
+        P_FIN_FIT: phase_q <= P_FIN_WRITE;
         P_FIN_WRITE: phase_q <= P_IDLE;
         default: phase_q <= P_IDLE;
       endcase
     end
   end
 
-  // Accumulator, product hold and reciprocal remainder
+  // Accumulator and reciprocal remainder
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc_q     <= '{default: '0};
-      hold_q    <= '0;
       div_rem_q <= '0;
       div_low_q <= '0;
     end else begin
@@ -388,10 +441,6 @@ module gq_servo_mac
             end
           end
           if (count_q >= ACC_FIRST) acc_q[target_index] <= add_sum[WORD_W-1:0];
-          if (count_q == ISSUE_0 + COUNT_W'(MUL_LAT) || count_q == ISSUE_1 + COUNT_W'(MUL_LAT) ||
-              count_q == ISSUE_2 + COUNT_W'(MUL_LAT) || count_q == ISSUE_3 + COUNT_W'(MUL_LAT)) begin
-            hold_q <= mul_product;
-          end
         end
         P_DIV_INIT: begin
           acc_q     <= '{default: '0};
@@ -413,14 +462,14 @@ module gq_servo_mac
       msb_high_q       <= 1'b0;
       msb_index_high_q <= '0;
       msb_index_low_q  <= '0;
-    end else if (start && instr.op == OP_MSB) begin
-      msb_high_q       <= a_value[VALUE_W-1:WORD_W] != '0;
-      msb_index_high_q <= top_bit(a_value[VALUE_W-1:WORD_W]);
-      msb_index_low_q  <= top_bit(a_value[WORD_W-1:0]);
+    end else if (phase_q == P_IDLE && start && instr.op == OP_MSB) begin
+      msb_high_q       <= operand[VALUE_W-1:WORD_W] != '0;
+      msb_index_high_q <= top_bit(operand[VALUE_W-1:WORD_W]);
+      msb_index_low_q  <= top_bit(operand[WORD_W-1:0]);
     end
   end
 
-  // Extract, check the fit a word at a time, and set the flags
+  // Extract, check the fit of the upper words, and set the flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_q    <= '0;
@@ -433,12 +482,10 @@ module gq_servo_mac
     end else begin
       unique case (phase_q)
         P_FIN_SHIFT: result_q <= {shifted[1], shifted[0]};
-        P_FIN_FIT_LOW: begin
-          fit_low_q  <= shifted[2] == {WORD_W{result_q[VALUE_W-1]}};
-          zero_low_q <= result_q[WORD_W-1:0] == '0;
-        end
-        P_FIN_FIT_HIGH: begin
-          fit_high_q  <= shifted[3] == {WORD_W{result_q[VALUE_W-1]}};
+        P_FIN_FIT: begin
+          fit_low_q   <= shifted[0] == {WORD_W{result_q[VALUE_W-1]}};
+          fit_high_q  <= shifted[1] == {WORD_W{result_q[VALUE_W-1]}};
+          zero_low_q  <= result_q[WORD_W-1:0] == '0;
           zero_high_q <= result_q[VALUE_W-1:WORD_W] == '0;
         end
         P_FIN_WRITE: begin
@@ -468,18 +515,36 @@ module gq_servo_mac
         end
         OP_POW2: begin
           write_en    = 1'b1;
-          write_value = VALUE_W'(1) << (instr.imm[5:0] - a_value[5:0]);
+          write_value = VALUE_W'(1) << (instr.imm[5:0] - operand[5:0]);
         end
         default: ;
       endcase
     end
   end
 
+  assign write_reg = write_en && instr.rd != R_ZERO;
+
+  // Follow the writes of the registers that the readback shows
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      regs_q <= '{default: '0};
-    end else if (write_en && instr.rd != R_ZERO) begin
-      regs_q[instr.rd] <= write_value;
+      theta_est_q  <= '0;
+      freq_q       <= '0;
+      delay_q      <= '0;
+      innovation_q <= '0;
+      p11_q        <= '0;
+      p12_q        <= '0;
+      p22_q        <= '0;
+    end else if (write_reg) begin
+      unique case (instr.rd)
+        R_THETA_EST: theta_est_q <= write_value;
+        R_Y: freq_q <= write_value;
+        R_D: delay_q <= write_value;
+        R_NU: innovation_q <= write_value;
+        R_P11: p11_q <= write_value;
+        R_P12: p12_q <= write_value;
+        R_P22: p22_q <= write_value;
+        default: ;
+      endcase
     end
   end
 
@@ -488,16 +553,17 @@ module gq_servo_mac
   assign busy = phase_q != P_IDLE;
   assign flag_n = flag_n_q;
   assign flag_z = flag_z_q;
-  assign theta_est = regs_q[R_THETA_EST];
-  assign freq = regs_q[R_Y];
-  assign delay = regs_q[R_D];
-  assign innovation = regs_q[R_NU];
-  assign p11 = regs_q[R_P11];
-  assign p12 = regs_q[R_P12];
-  assign p22 = regs_q[R_P22];
+  assign theta_est = theta_est_q;
+  assign freq = freq_q;
+  assign delay = delay_q;
+  assign innovation = innovation_q;
+  assign p11 = p11_q;
+  assign p12 = p12_q;
+  assign p22 = p22_q;
 
-  // The condition field is the sequencer's, and bit 63 of the doubled remainder is always zero
+  // The condition field is the sequencer's, ra is read at fetch, and bit 63 of the doubled
+  // remainder is always zero
   logic unused_bits;
-  assign unused_bits = ^{instr.cond, div_rem_next[VALUE_W-1]};
+  assign unused_bits = ^{instr.cond, instr.ra, div_rem_next[VALUE_W-1]};
 
 endmodule

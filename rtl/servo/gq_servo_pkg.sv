@@ -10,7 +10,7 @@ package gq_servo_pkg;
   localparam int unsigned VALUE_W = 64;
   localparam int unsigned MUL_W = 36;
   localparam int unsigned PROD_W = 2 * MUL_W;
-  localparam int unsigned MUL_LAT = 7;
+  localparam int unsigned MUL_LAT = 5;
 
   typedef enum logic [3:0] {
     OP_END = 4'd0,

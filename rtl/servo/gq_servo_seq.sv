@@ -15,6 +15,7 @@ module gq_servo_seq
     input  logic        [EPOCH_W-1:0] local_epoch,
     input  logic        [        7:0] reject_limit,
     output logic        [   PC_W-1:0] pc,
+    output logic                      fetch,
     input  instr_t                    prog_instr,
     output instr_t                    instr,
     output logic                      mac_start,
@@ -43,35 +44,37 @@ module gq_servo_seq
     S_STEP_WAIT
   } state_e;
 
-  state_e                    state_q;
-  state_e                    state_d;
-  logic        [   PC_W-1:0] pc_q;
-  logic        [   PC_W-1:0] pc_d;
-  instr_t                    instr_q;
-  logic        [  FLAGS-1:0] flags_q;
-  logic        [  FLAGS-1:0] flags_d;
-  logic        [EPOCH_W-1:0] epoch_last_q;
-  logic                      first_q;
-  logic        [        7:0] rejects_q;
-  logic        [       31:0] updates_q;
-  logic                      stepped_q;
-  logic        [ WAIT_W-1:0] wait_count_q;
-  logic                      publish_q;
-  logic                      publish_d;
-  logic                      taken;
-  logic                      mac_op;
-  logic                      epoch_changed;
-  logic                      wait_over;
+  state_e               state_q;
+  state_e               state_d;
+  logic   [   PC_W-1:0] pc_q;
+  logic   [   PC_W-1:0] pc_d;
+  instr_t               instr_q;
+  logic   [  FLAGS-1:0] flags_q;
+  logic   [  FLAGS-1:0] flags_d;
+  logic   [EPOCH_W-1:0] epoch_last_q;
+  logic                 first_q;
+  logic   [        7:0] rejects_q;
+  logic   [       31:0] updates_q;
+  logic                 stepped_q;
+  logic   [ WAIT_W-1:0] wait_count_q;
+  logic                 publish_q;
+  logic                 publish_d;
+  logic                 taken;
+  logic                 mac_op;
+  logic                 epoch_changed;
+  logic                 wait_over;
 
   // Output holding registers and command pulses
-  logic        [ INCR_W-1:0] incr_value_q;
-  logic        [       63:0] slew_value_q;
-  logic        [  SEC_W-1:0] step_sec_q;
-  logic        [   NS_W-1:0] step_ns_q;
-  logic        [       31:0] step_frac_q;
-  gq_tod_cmd_t               cmd_q;
-  logic                      event_step_q;
-  logic                      event_outlier_q;
+  logic   [ INCR_W-1:0] incr_value_q;
+  logic   [       63:0] slew_value_q;
+  logic   [  SEC_W-1:0] step_sec_q;
+  logic   [   NS_W-1:0] step_ns_q;
+  logic   [       31:0] step_frac_q;
+  logic                 incr_q;
+  logic                 slew_q;
+  logic                 step_q;
+  logic                 event_step_q;
+  logic                 event_outlier_q;
 
   assign mac_op = instr_q.op inside {OP_ADD, OP_SUB, OP_MUL, OP_DIV, OP_MSB, OP_POW2, OP_LD,
                                      OP_SETSH};
@@ -196,7 +199,9 @@ module gq_servo_seq
       step_sec_q      <= '0;
       step_ns_q       <= '0;
       step_frac_q     <= '0;
-      cmd_q           <= '0;
+      incr_q          <= 1'b0;
+      slew_q          <= 1'b0;
+      step_q          <= 1'b0;
       event_step_q    <= 1'b0;
       event_outlier_q <= 1'b0;
       rejects_q       <= '0;
@@ -204,7 +209,9 @@ module gq_servo_seq
       stepped_q       <= 1'b0;
       wait_count_q    <= '0;
     end else begin
-      cmd_q           <= '0;
+      incr_q          <= 1'b0;
+      slew_q          <= 1'b0;
+      step_q          <= 1'b0;
       event_step_q    <= 1'b0;
       event_outlier_q <= 1'b0;
       if (state_q == S_START) stepped_q <= 1'b0;
@@ -220,21 +227,12 @@ module gq_servo_seq
         endcase
       end
       if (state_q == S_EXEC && instr_q.op == OP_CMD) begin
-        if (instr_q.imm[CMD_BIT_INCR]) begin
-          cmd_q.incr       <= 1'b1;
-          cmd_q.incr_value <= incr_value_q;
-        end
-        if (instr_q.imm[CMD_BIT_SLEW]) begin
-          cmd_q.slew        <= 1'b1;
-          cmd_q.slew_offset <= slew_value_q;
-        end
+        incr_q <= instr_q.imm[CMD_BIT_INCR];
+        slew_q <= instr_q.imm[CMD_BIT_SLEW];
+        step_q <= instr_q.imm[CMD_BIT_STEP];
         if (instr_q.imm[CMD_BIT_STEP]) begin
-          cmd_q.step             <= 1'b1;
-          cmd_q.step_offset.sec  <= step_sec_q;
-          cmd_q.step_offset.ns   <= step_ns_q;
-          cmd_q.step_offset.frac <= step_frac_q;
-          stepped_q              <= 1'b1;
-          wait_count_q           <= '0;
+          stepped_q    <= 1'b1;
+          wait_count_q <= '0;
         end
         event_step_q    <= instr_q.imm[CMD_BIT_EV_STEP];
         event_outlier_q <= instr_q.imm[CMD_BIT_EV_OUTLIER];
@@ -245,9 +243,22 @@ module gq_servo_seq
     end
   end
 
+  // Drive the values from the holding registers, since no OUT can follow a command before its pulse
+  always_comb begin
+    cmd                  = '0;
+    cmd.incr             = incr_q;
+    cmd.incr_value       = incr_value_q;
+    cmd.slew             = slew_q;
+    cmd.slew_offset      = slew_value_q;
+    cmd.step             = step_q;
+    cmd.step_offset.sec  = step_sec_q;
+    cmd.step_offset.ns   = step_ns_q;
+    cmd.step_offset.frac = step_frac_q;
+  end
+
   assign pc            = pc_q;
+  assign fetch         = state_q == S_FETCH;
   assign instr         = instr_q;
-  assign cmd           = cmd_q;
   assign event_step    = event_step_q;
   assign event_outlier = event_outlier_q;
   assign publish       = publish_q;

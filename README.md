@@ -148,12 +148,15 @@ was.
 | Synthesized netlist from unknown state in Icarus, before the area changes | controls known after reset, one test passes | passes | `make synth-gl` |
 
 The per-unit table of `make synth` was taken before the area changes of this
-version. Each unit is synthesized alone through its block.
+version, except for the gq_servo row. Each unit is synthesized alone through
+its block. The gq_servo row was measured with the same step of `make synth`
+after the servo's registers moved into a RAM macro and its multiplier was
+rebuilt. The same step gave 44,990 cells, 5,590 flops and 5,807 um² before.
 
 | Unit | Cells | Flops | Area | RAM macros |
 | --- | --- | --- | --- | --- |
 | gq_fup | 19,869 | 3,725 | 3,840 um² | 4 |
-| gq_servo | 44,962 | 5,588 | 5,793 um² | 0 |
+| gq_servo | 28,112 | 3,591 | 3,996 um² | 1 |
 | gq_tod | 17,985 | 4,530 | 2,949 um² | 0 |
 | gq_rx | 19,049 | 4,793 | 4,700 um² | 7 |
 | gq_tx | 54,781 | 12,536 | 8,380 um² | 0 |
@@ -177,7 +180,10 @@ this version.
   about 3,000 flop bits, more than the two macros it replaces, and the match
   store's CAM keys and request FIFOs, the largest flop storage left, are
   unchanged in size. The figures of these changes have not been measured
-  with `make synth`.
+  with `make synth`. The servo keeps its 32 registers in one
+  `fakeregfile_128x64` macro, the smallest one-read one-write macro that the
+  RAM wrapper maps, so 96 of its 128 words are unused. Its measurement queue
+  (4 entries of 259 bits) and the readback registers stay in flops.
 - Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
   (about 100,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
   before the area changes) need reduced sizes or more memory than the 24 GB
