@@ -168,7 +168,7 @@ was.
 | --- | --- | --- | --- |
 | Timestamp error against the continuous-time PHY model, 100,000 frames each way | < 50 ps peak | ingress 0.013 ps, egress 0.018 ps (`acc_nominal`); 0.009 ps and 0.030 ps with the increment 61 ppm off (`acc_offset`) | `make test` |
 | Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.037 ns (+100 ppm, 1 s off), 0.030 ns (+100 ppm, 10 us off), 0.036 ns (-100 ppm, 1 s off), 0.016 ns (-100 ppm, 10 us off) | `make test` (`lock_*`) |
-| Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000013 ns and 0.000034 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
+| Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000015 ns and 0.000040 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
 | Servo acquisition from reset, +-100 ppm and 1 s off, 20 us, 62.5 ms and 1 s Syncs | at most one step, locked from the fifth Sync (specification) | one step, no rejected sample, locked from Sync 5 in every case, 0.20 to 0.59 ns peak after lock | `make test` (`servo_acquire_*`) |
 | RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,614 of 2,617), 99.4% of branches (686 of 690), 141 of 141 cover points | `make coverage` |
 | Formal runs | every run passes | 19 of 19 pass: 17 proved by k-induction, 2 bounded to 8 cycles (see known issues), 276 s of processor time in all | `make formal` |
@@ -180,11 +180,15 @@ was.
 The per-unit table of `make synth` was taken before the area changes of this
 version, except the gq_tx row, which was measured after them. Each unit is
 synthesized alone through its block, and the area includes the RAM macros.
+version, except for the gq_servo row. Each unit is synthesized alone through
+its block. The gq_servo row was measured with the same step of `make synth`
+after the servo's registers moved into a RAM macro and its multiplier was
+rebuilt. The same step gave 44,990 cells, 5,590 flops and 5,807 um² before.
 
 | Unit | Cells | Flops | Area | RAM macros |
 | --- | --- | --- | --- | --- |
 | gq_fup | 19,869 | 3,725 | 3,840 um² | 4 |
-| gq_servo | 44,962 | 5,588 | 5,793 um² | 0 |
+| gq_servo | 28,112 | 3,591 | 3,996 um² | 1 |
 | gq_tod | 17,985 | 4,530 | 2,949 um² | 0 |
 | gq_rx | 19,049 | 4,793 | 4,700 um² | 7 |
 | gq_tx | 30,816 | 6,893 | 5,687 um² | 4 |
@@ -260,6 +264,11 @@ this version.
   last-byte index and carries all but 4 sideband bits of a frame in a
   six-macro beat RAM, and the unit alone synthesizes to 18,956 cells, 4,573
   flops, 4,405 um² and 6 RAM macros (design review, R3-4).
+  unchanged in size. The figures of these changes have not been measured
+  with `make synth`. The servo keeps its 32 registers in one
+  `fakeregfile_128x64` macro, the smallest one-read one-write macro that the
+  RAM wrapper maps, so 96 of its 128 words are unused. Its measurement queue
+  (4 entries of 259 bits) and the readback registers stay in flops.
 - Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
   (about 69,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
   before the area changes) need reduced sizes or more memory than the 24 GB
