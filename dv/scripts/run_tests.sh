@@ -25,8 +25,12 @@ run_one() {
   local bin=$build/sim/$harness/V$harness
   local log=$build/logs/$key.log
   local ok=0 start=$SECONDS
+  # Start every variable without a reset value at random, from the test's own seed
+  local seed
+  seed=$(grep -o '+SEED=[0-9]*' <<< "$*" | cut -d= -f2)
   if [[ -x $bin ]]; then
     timeout "$timeout_s" "$bin" +TEST="$test" "$@" \
+      +verilator+rand+reset+2 +verilator+seed+"${seed:-1}" \
       +verilator+coverage+file+"$build/cov/dat/$key.dat" > "$log" 2>&1
     local rc=$?
     if [[ $rc == 0 ]] && grep -qx "1 passed, 0 failed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then

@@ -1022,6 +1022,8 @@ package gq_frame_pkg;
   endclass
 
   // Ingress MAC: drives rx_in, never waits for a stall except in reset
+  // The drivers use plain nonblocking assignments after each clock, not clocking block drives,
+  // so their signals are defined from time zero and never depend on a random initial value.
   class gq_rx_driver;
     virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) vif;
     gq_frame queue[$];
@@ -1039,11 +1041,11 @@ package gq_frame_pkg;
     endfunction
 
     function void idle();
-      vif.cb.tvalid <= 1'b0;
-      vif.cb.tdata  <= '0;
-      vif.cb.tkeep  <= '0;
-      vif.cb.tlast  <= 1'b0;
-      vif.cb.tuser  <= '0;
+      vif.tvalid <= 1'b0;
+      vif.tdata  <= '0;
+      vif.tkeep  <= '0;
+      vif.tlast  <= 1'b0;
+      vif.tuser  <= '0;
     endfunction
 
     function void send(gq_frame f);
@@ -1082,11 +1084,11 @@ package gq_frame_pkg;
           user.lane  = (k == 0) ? f.lane : 2'd0;
           user.pcs   = (k == 0) ? f.pcs : 16'd0;
           user.err   = last ? f.err : 1'b0;
-          vif.cb.tvalid <= 1'b1;
-          vif.cb.tdata  <= d;
-          vif.cb.tkeep  <= keep;
-          vif.cb.tlast  <= last;
-          vif.cb.tuser  <= user;
+          vif.tvalid <= 1'b1;
+          vif.tdata  <= d;
+          vif.tkeep  <= keep;
+          vif.tlast  <= last;
+          vif.tuser  <= user;
           do @(vif.cb); while (vif.cb.tready !== 1'b1 && !abandon);
           if (abandon) break;
         end
@@ -1112,11 +1114,11 @@ package gq_frame_pkg;
     endfunction
 
     function void idle();
-      vif.cb.tvalid <= 1'b0;
-      vif.cb.tdata  <= '0;
-      vif.cb.tkeep  <= '0;
-      vif.cb.tlast  <= 1'b0;
-      vif.cb.tuser  <= '0;
+      vif.tvalid <= 1'b0;
+      vif.tdata  <= '0;
+      vif.tkeep  <= '0;
+      vif.tlast  <= 1'b0;
+      vif.tuser  <= '0;
     endfunction
 
     function void send(gq_frame f);
@@ -1153,11 +1155,11 @@ package gq_frame_pkg;
           user.tmpl = (k == 0) ? f.tmpl : 1'b0;
           user.ts_req = (k == 0) ? f.ts_req : 1'b0;
           user.err = last ? f.err : 1'b0;
-          vif.cb.tvalid <= 1'b1;
-          vif.cb.tdata  <= d;
-          vif.cb.tkeep  <= keep;
-          vif.cb.tlast  <= last;
-          vif.cb.tuser  <= user;
+          vif.tvalid <= 1'b1;
+          vif.tdata  <= d;
+          vif.tkeep  <= keep;
+          vif.tlast  <= last;
+          vif.tuser  <= user;
           do @(vif.cb); while (vif.cb.tready !== 1'b1 && !abandon);
           if (abandon) break;
         end

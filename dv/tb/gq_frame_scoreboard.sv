@@ -125,6 +125,10 @@ package gq_frame_env_pkg;
     task automatic start(int unsigned reset_cycles = 8);
       int unsigned seed;
       if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+      // Assert reset and idle the stream and port inputs from time zero
+      // These inputs are driven with plain assignments, never through a clocking block. A
+      // clocking block drive that repeats the block's previous value is skipped by Verilator,
+      // and that value starts random, so a signal also set directly could stay stuck.
       port.rst_n = 1'b0;
       port.tx_ts_lane = '0;
       port.tx_ts_pcs = '0;
@@ -538,11 +542,11 @@ package gq_frame_env_pkg;
       bit r;
       if (reset_left > 0) begin
         reset_left--;
-        port.cb.rst_n <= 1'b0;
+        port.rst_n <= 1'b0;
         if (rst_cur) begin_reset();
         rst_cur = 0;
       end else begin
-        port.cb.rst_n <= 1'b1;
+        port.rst_n <= 1'b1;
         if (!rst_cur)->reset_released;
         rst_cur = 1;
       end
@@ -552,14 +556,14 @@ package gq_frame_env_pkg;
       end else begin
         phy.random_start(lane_cur, pcs_cur);
       end
-      port.cb.tx_ts_lane <= lane_cur;
-      port.cb.tx_ts_pcs  <= pcs_cur;
+      port.tx_ts_lane <= lane_cur;
+      port.tx_ts_pcs  <= pcs_cur;
       r = (rx_ready != null) ? rx_ready.next() : chance(rx_ready_pct);
       if (cycle + 1 >= rx_stall_from && cycle + 1 <= rx_stall_to) r = 0;
-      rx_out.cb.tready <= r;
+      rx_out.tready <= r;
       r = (tx_ready != null) ? tx_ready.next() : chance(tx_ready_pct);
       if (cycle + 1 >= tx_stall_from && cycle + 1 <= tx_stall_to) r = 0;
-      tx_out.cb.tready <= r;
+      tx_out.tready <= r;
     endfunction
 
     // Reset of the instance for a number of cycles

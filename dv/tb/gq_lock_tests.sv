@@ -145,12 +145,13 @@ package gq_lock_tests;
 
     // Reset, then start the agents
     task automatic start(int unsigned reset_cycles = 8);
-      port.cb.rst_n <= 1'b0;
-      port.cb.tx_ts_lane <= '0;
-      port.cb.tx_ts_pcs <= '0;
-      port.cb.pps_in <= 1'b0;
-      rx_out.cb.tready <= 1'b0;
-      tx_out.cb.tready <= 1'b0;
+      // Assert reset and idle every input from time zero, without the clocking blocks
+      port.rst_n = 1'b0;
+      port.tx_ts_lane = '0;
+      port.tx_ts_pcs = '0;
+      port.pps_in = 1'b0;
+      rx_out.tready = 1'b0;
+      tx_out.tready = 1'b0;
       apb.idle();
       fork
         monitor();
@@ -159,7 +160,7 @@ package gq_lock_tests;
         txd.run();
       join_none
       repeat (reset_cycles) @(port.cb);
-      port.cb.rst_n <= 1'b1;
+      port.rst_n <= 1'b1;
       @(port.cb);
       running = 1;
       @(port.cb);
@@ -388,7 +389,7 @@ package gq_lock_tests;
         ready = chance(rx_ready_pct);
       end
       if (!ready) rx_stall_cycles++;
-      rx_out.cb.tready <= ready;
+      rx_out.tready <= ready;
 
       // tx_out: a new frame may start only where the wire is free within the cycle
       tx_may_start = 0;
@@ -412,9 +413,9 @@ package gq_lock_tests;
           tx_may_start = ready;
         end
       end
-      tx_out.cb.tready   <= ready;
-      port.cb.tx_ts_lane <= tx_lane_next;
-      port.cb.tx_ts_pcs  <= tx_pcs_next;
+      tx_out.tready   <= ready;
+      port.tx_ts_lane <= tx_lane_next;
+      port.tx_ts_pcs  <= tx_pcs_next;
     endfunction
 
     function bit tx_ready_next();
