@@ -87,11 +87,11 @@ created, and every object's ``randomize()`` draws from it, so the same seed
 repeats the same run. ``make test`` runs every simulation test from a random
 initial state, with ``+verilator+rand+reset+2`` and ``+verilator+seed+`` set
 to the test's ``+SEED`` (or 1 where it has none), and you must give both
-arguments to repeat a run by hand. The harnesses assert ``rst_n`` from time
-zero and drive the stream and port inputs with plain assignments, because
-Verilator skips a clocking block drive that repeats the block's previous
-value, which also starts at random. Note these limits of Verilator 5.052, which the classes
-work around:
+arguments to repeat a run by hand. The frame and lock tests assert ``rst_n``
+from time zero and drive the stream and port inputs with plain assignments,
+because Verilator skips a clocking block drive that repeats the block's
+previous value, which also starts at random. Note these limits of Verilator
+5.052, which the classes work around:
 
 * A ``dist`` picks its bucket before the solver sees the other constraints.
   A ``randomize() with`` that fixes a weighted field therefore fails unless
