@@ -116,6 +116,8 @@ package gq_time_tests;
       void'($urandom(seed));
       gq_report::info($sformatf("test %s seed %0d, %0d instance(s)", test, seed, n));
       foreach (port[i]) begin
+        // Assert reset from time zero, because a clocking drive lands only at the first edge
+        port[i].rst_n = 1'b0;
         apb[i].idle();
         port[i].cb.rst_n <= 1'b0;
         port[i].cb.pps_in <= 1'b0;
