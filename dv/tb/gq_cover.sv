@@ -354,7 +354,7 @@ bind gq_match gq_cover_match u_cover (
     .outcome_d(outcome_d),
     .aged_q   (aged_q),
     .outcome_e(outcome_e),
-    .key_e    (key_e)
+    .key_e    (key_out_e)
 );
 
 bind gq_regs_evq gq_cover_evq u_cover (
