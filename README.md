@@ -67,6 +67,8 @@ are in `doc/design_review.rst`.
   stacks, VLAN tags, IHL, sequenceId at the wrap, correctionField at both
   saturation limits and body timestamps at a nanosecond rollover. The random
   tests print what they drew and fail when a weighted corner is never drawn.
+  Every simulation starts from random initial state
+  (`+verilator+rand+reset+2`, seeded from the test's seed).
 
 ## Layout
 
@@ -100,52 +102,82 @@ Builds, tests, mutants and proofs size their parallel jobs from `nproc`
 | `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers. Waivers with reasons are in `rtl/lint/waivers.vlt`. |
 | `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`, a copy per row, and proves the rows listed as equivalent (see `dv/mutants/README.rst`). |
-| `make coverage` | Rebuilds the harnesses with coverage, runs every test and fails below 90% of RTL lines or branches or on a missed cover point (see `doc/verification.rst`). |
-| `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue and its RAM, the template slots and the match store (see `doc/verification.rst`). |
-| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`, a copy per row that builds only its test's harness, and proves the rows listed as equivalent (see `dv/mutants/README.rst`). |
+| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`, a copy per row that builds only its test's harness (through ccache), and proves the rows listed as equivalent (see `dv/mutants/README.rst`). |
 | `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point or on a passing test without data (see `doc/verification.rst`). |
-| `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue, the template slots and the match store (see `doc/verification.rst`). |
+| `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue and its RAM, the template slots and the match store (see `doc/verification.rst`). |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners, of the whole core and of each unit alone (not in CI). |
 | `make pnr` | The stock OpenROAD flow on each unit through its block in `syn/blocks/` (`UNIT=gq_fup` for one), checked by `syn/check_pnr.py` for routed nets, router DRC and setup and hold slack at WC and BC (not in CI). |
 | `make synth-gl` | The synthesized netlist in Icarus from unknown state, with one short test (not in CI). |
 
 ### Run time
 
-Every stage runs on all cores, so the processor time (user and system, with
-the z3 processes that `randomize()` starts counted) sets the run time on a
-small machine. The figures below are processor times, taken on the
-eight-core machine here while other jobs loaded it.
+The check command was timed with `/usr/bin/time` on a clean clone with an
+empty HOME, on the eight-core machine here with nothing else running.
 
-| Item | Before these changes | Now | Measured with |
-| --- | --- | --- | --- |
-| Five harnesses without coverage | 1,460 s in `make test`, and all five again with coverage in `make coverage` | built once, with coverage, in `make test` | `make sim` |
-| `gq_tb_single` with coverage | built in `make coverage` only | 470 s | `make sim` |
-| `acc_nominal` | about 450 s (151 s simulator, about 300 s z3) | 242 s, with coverage, of which about 40 s z3 | its line of `make test` run alone |
-| `acc_offset` | not measured alone | 238 s, with coverage | its line of `make test` run alone |
-| `make coverage` | every test run a second time | a merge of the data files of `make test` | `make coverage` |
+| Stage | Wall time |
+| --- | --- |
+| Package install, `make lint` and the five harness builds | 8.9 min |
+| `make test`, 127 simulation tests from random initial state | 10.8 min |
+| `make elab` | 5 s |
+| `make mutants`, 30 rows | 20.2 min |
+| `make coverage` (merge only) | 10 s |
+| `make formal`, 19 runs | 65 s |
+| Whole `.ci/run` | 41.2 min, 13,696 s of processor time |
 
-Both accuracy tests pass with the new draws and keep the peak errors given
-under Measured results. The z3 time of the old run was read from the process
-list while it ran.
+The processor time of the whole run is 228 minutes, so on a two-core machine
+the run needs at least 114 minutes. That is inside the 120-minute limit but
+not well inside it, and it has not been timed on two cores. `make mutants`
+takes about half of it, because a row whose mutation changes a generated
+header rebuilds its whole harness (ccache hit 54% of compiles here).
 
-Once the first row of a harness has run, a mutant copy compiles only the
-generated C++ files that its mutation changes. For rows M01, M10 and M15
-Verilator writes 271 files for `gq_tb_single`, and only two, one and one of
-them differ from those of the original (compared with `cmp`). Rows M20 and
-M23 change a generated header, and with it every file, because each one
-includes the headers of the whole design, so their copies build from
-scratch.
+## Synthesis
+
+`make synth` synthesizes the whole core and then each unit alone through its
+block in `syn/blocks/`, and times the whole core before placement at the slow
+(WC) and fast (BC) corners with resets untimed. Areas include the RAM macros.
+Every RAM over 4,096 bits sits in `fakeregfile_64x64` or `fakeregfile_128x64`
+macros behind `gq_ram_1r1w`.
+
+| Whole core | Before the area changes | Now |
+| --- | --- | --- |
+| Cells | 281,929 | 208,720 |
+| Area | 45,434 um² | 38,755 um² |
+| RAM macros | 18 | 30 (25 x 64x64, 5 x 128x64) |
+| Worst setup slack, WC, before placement | 240 ps (servo) | 275 ps (servo) |
+
+| Unit | Cells before | Cells now | Flops now | Area now | RAM macros now |
+| --- | --- | --- | --- | --- | --- |
+| gq_fup | 19,869 | 19,869 | 3,725 | 3,840 um² | 4 (128x64) |
+| gq_servo | 44,962 | 28,112 | 3,591 | 3,996 um² | 1 (128x64) |
+| gq_tod | 17,985 | 16,807 | 4,180 | 2,752 um² | 0 |
+| gq_rx | 19,049 | 18,956 | 4,573 | 4,405 um² | 6 (64x64) |
+| gq_tx | 54,781 | 31,023 | 6,893 | 5,701 um² | 4 (64x64) |
+| gq_match | 99,754 | 69,159 | 14,616 | 13,210 um² | 11 (64x64) |
+| gq_regs | 51,245 | 29,388 | 6,173 | 5,489 um² | 4 (64x64) |
+
+The storage changes behind these figures are in the design review (R3-4 to
+R3-7). The request records, the event queue's source buffers and the time
+counter's master path carry only the fields their readers use. The egress
+pipe keeps its beats in RAM. The match store keeps request payloads and the
+keys of its age-out records in RAM. The servo keeps its registers in one
+macro and uses a radix-4 Booth multiplier. The rx output buffer stores
+`tkeep` as a last-byte index, so its beat RAM carries the frame sideband and
+its frame FIFO keeps 4 bits a frame. An earlier version that kept the
+sideband in a 32-entry flop FIFO had 35,214 cells in gq_rx.
+
+At BC before placement, a few RAM write-data and write-address pins are up to
+4 ps short of hold, because the flops that drive them sit next to them with no
+clock tree yet. The layouts below repair such paths.
 
 ## Place and route
 
-The whole core synthesizes to about 282,000 cells, more than one machine can
-route, so `make pnr` lays out each unit alone. Every unit has a thin block in
-`syn/blocks/` (for example `gq_fup_blk`) that instantiates the unit's
-interfaces and brings every interface signal out as a port. The top and every
-block share one configuration (`syn/config.mk`) and one constraint file
-(`syn/constraints.sdc`), with the 600 MHz clock and the same port budgets on
-every port.
+The whole core is far past the 40,000 cells that one layout on the 24 GB
+machine here can take, so `make pnr` lays out each unit alone. Every unit has
+a thin block in `syn/blocks/` (for example `gq_fup_blk`) that instantiates the
+unit's interfaces and brings every interface signal out as a port. The top
+and every block share one configuration (`syn/config.mk`) and one constraint
+file (`syn/constraints.sdc`), with the 600 MHz clock and the same port budgets
+on every port.
 
 The check fails unless every signal net is routed, the detailed router
 reports no DRC violation, and setup and hold slack are not negative at WC and
@@ -157,68 +189,32 @@ uses up to four cores, set by `GQ_MAX_CORES`.
 | Unit | Size | Cells | Area | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Run time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gq_fup | full | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
+| gq_tod | full | 18,538 | 2,933 um² | 174 / 410 ps | 26 / 21 ps | 0 | 122 min, 6.8 GB | `make pnr UNIT=gq_tod` |
 
-The other six units have not been laid out yet. The gq_fup layout was made
-before this version's area and epoch changes, which left the gq_fup RTL as it
-was.
+The gq_fup and gq_tod layouts were made from RTL that this version leaves
+unchanged. A layout of gq_rx was started on this version and stopped
+during detailed routing, after 97 minutes, to free the machine for the
+checks, so it gave no result. gq_servo, gq_tx and gq_regs now synthesize to
+28,000 to 31,000 cells and are meant to be laid out whole, but have not been
+laid out yet. gq_match (69,159 cells) is past what the router can hold here
+and is to be laid out at `ENTRIES 16`, which has not been run either.
 
 ## Measured results
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Timestamp error against the continuous-time PHY model, 100,000 frames each way | < 50 ps peak | ingress 0.013 ps, egress 0.018 ps (`acc_nominal`); 0.009 ps and 0.030 ps with the increment 61 ppm off (`acc_offset`) | `make test` |
-| Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.037 ns (+100 ppm, 1 s off), 0.030 ns (+100 ppm, 10 us off), 0.036 ns (-100 ppm, 1 s off), 0.016 ns (-100 ppm, 10 us off) | `make test` (`lock_*`) |
+| Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.037 ns (+100 ppm, 1 s off), 0.030 ns (+100 ppm, 10 us off), 0.036 ns (-100 ppm, 1 s off), 0.016 ns (-100 ppm, 10 us off); 0.004 and 0.006 ns on either side of a raised step threshold, 0.004 ns with one outlier | `make test` (`lock_*`) |
 | Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000015 ns and 0.000040 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
 | Servo acquisition from reset, +-100 ppm and 1 s off, 20 us, 62.5 ms and 1 s Syncs | at most one step, locked from the fifth Sync (specification) | one step, no rejected sample, locked from Sync 5 in every case, 0.20 to 0.59 ns peak after lock | `make test` (`servo_acquire_*`) |
-| RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,614 of 2,617), 99.4% of branches (686 of 690), 141 of 141 cover points | `make coverage` |
-| Formal runs | every run passes | 19 of 19 pass: 17 proved by k-induction, 2 bounded to 8 cycles (see known issues), 276 s of processor time in all | `make formal` |
+| Simulation tests and the C header test | every test passes | 127 simulation tests and the header test pass, each simulation from random initial state; the known-issues list is empty | `make test` |
+| RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,720 of 2,724), 100% of branches (730 of 730), 141 of 141 cover points | `make coverage` |
+| Formal runs | every run passes | 19 of 19 pass: 17 proved by k-induction, 2 bounded to 8 cycles (see known issues), 65 s of wall time on eight cores | `make formal` |
 | Planted test bugs, all 30 rows | every row killed, proved equivalent or one of two waivers | 24 killed, 4 proved equivalent (M14, M18, M19, M26), 2 waived (M03, M04) | `make mutants` |
-| Cells and area after synthesis, before the area changes of this version | none given | 281,929 cells, 45,434 um², 18 RAM macros | `make synth` |
-| Worst setup slack at 600 MHz, slow corner, before placement, before the area changes | >= 0 | 240 ps (servo), every unit path group positive | `make synth` |
-| Synthesized netlist from unknown state in Icarus, before the area changes | controls known after reset, one test passes | passes | `make synth-gl` |
-
-The per-unit table of `make synth` was taken before the area changes of this
-version, except the gq_tx row, which was measured after them. Each unit is
-synthesized alone through its block, and the area includes the RAM macros.
-version, except for the gq_servo row. Each unit is synthesized alone through
-its block. The gq_servo row was measured with the same step of `make synth`
-after the servo's registers moved into a RAM macro and its multiplier was
-rebuilt. The same step gave 44,990 cells, 5,590 flops and 5,807 um² before.
-
-| Unit | Cells | Flops | Area | RAM macros |
-| --- | --- | --- | --- | --- |
-| gq_fup | 19,869 | 3,725 | 3,840 um² | 4 |
-| gq_servo | 28,112 | 3,591 | 3,996 um² | 1 |
-| gq_tod | 17,985 | 4,530 | 2,949 um² | 0 |
-| gq_rx | 19,049 | 4,793 | 4,700 um² | 7 |
-| gq_tx | 30,816 | 6,893 | 5,687 um² | 4 |
-| gq_match | 99,754 | 18,650 | 15,094 um² | 3 |
-| gq_regs | 51,245 | 8,902 | 7,927 um² | 4 |
-
-The match store was synthesized alone again before and after it moved its
-request payloads and the keys of its age-out records into RAM, with the unit
-step that `make synth` runs (the flow's `synth` target with
-`GQ_UNIT=gq_match`). The first row includes the earlier narrowing of its
-pipeline, so it differs from the table above.
-
-| gq_match | Cells | Flops | Area | RAM macros |
-| --- | --- | --- | --- | --- |
-| before the payload buffers | 98,959 | 18,152 | 14,879 um² | 3 |
-| with the payload buffers and key copy | 69,159 | 14,616 | 13,210 um² | 11 |
-The registers unit was synthesized again alone after the area changes, with
-the same command that `make synth` runs for each unit. The event queue's
-source buffers became shift registers, and the counters take increments only
-from the units that own them. The register map and every timing of the
-specification are unchanged.
-
-| gq_regs | Cells | Flops | Area | RAM macros |
-| --- | --- | --- | --- | --- |
-| after the other area changes | 38,000 | 6,494 | 6,156 um² | 4 |
-| after the source buffer and counter changes | 29,388 | 6,173 | 5,489 um² | 4 |
-
-OpenSTA on that netlist, with `syn/constraints.sdc` and resets untimed as in
-`make synth`, gives a worst setup slack of 321 ps at WC before placement, on
-a path from the servo state port through the read multiplexer to `prdata`.
+| Cells and area after synthesis, whole core | none given | 208,720 cells, 38,755 um², 30 RAM macros | `make synth` |
+| Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 275 ps (servo), every unit path group positive | `make synth` |
+| Synthesized netlist from unknown state in Icarus | controls known after reset, one test passes | passes on the netlist of the table above | `make synth-gl` |
+| Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 | gq_fup and gq_tod pass (setup slack 174 ps or more, hold 0.1 ps or more); the other five units have not been laid out | `make pnr` |
 
 ## Known issues
 
@@ -226,60 +222,9 @@ Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
 them, reports them as known, and does not fail on them. The list is empty in
 this version.
 
-- Release: this version is not a release. Only gq_fup has been laid out, and
-  `make synth` and `make synth-gl` were not run again after the area changes
-  below, so the synthesis figures above describe the design before them,
-  except the gq_match table.
-- Area: the request and record storage was narrowed to the fields its
-  readers use. The egress path, the event queue's source buffers, the time
-  counter's master path and the match store pipeline were narrowed, and the rx
-  output buffer moved its frame sideband into a 32-entry frame FIFO, so its
-  beat RAM fits five RAM macros instead of seven. The rx frame FIFO holds
-  about 3,000 flop bits, more than the two macros it replaces, and the match
-  store's CAM keys and request FIFOs, the largest flop storage left, are
-  unchanged in size. The egress rewrite pipe keeps its beats in four RAM
-  macros, and only frames of two beats or more queue their timestamp, key
-  and computed fields. The egress parser, shared in design with the ingress
-  path, is now about a third of gq_tx. Only the gq_tx figures of these
-  changes have been measured, with the unit synthesis of `make synth`.
-- Layout: gq_servo, gq_tod, gq_rx and gq_tx have not been laid out yet.
-  gq_tx now synthesizes to about 31,000 cells and can be laid out whole.
-  gq_match (about 100,000 cells) and gq_regs (about 51,000 cells before the
-  area changes) need reduced sizes or more memory than the 24 GB of the
-  machine here, and gq_regs has no size parameter yet.
-  (match store)   about 3,000 flop bits, more than the two macros it replaces. The match
-  store's ingress and egress FIFOs hold only the operation, key and valid
-  bit of each request, and its payloads and age-out keys sit in RAM (see the
-  gq_match table above). Its CAM keys, the largest flop storage left, keep
-  all 106 bits in flops. Every request compares its whole key with every
-  entry, and all 64 entries can hold different port identities (Delay_Req
-  from 64 ports), so a narrower tag or a shared table of port identities
-  would either save nothing in the worst case or need a search of a RAM.
-  The other figures of these changes have not been measured with
-  `make synth`.
-  counter's master path and the match store pipeline were narrowed. The
-  match store's CAM keys and request FIFOs, the largest flop storage left,
-  are unchanged in size. The figures of these changes have not been measured
-  with `make synth`, except for gq_rx: its output buffer keeps `tkeep` as a
-  last-byte index and carries all but 4 sideband bits of a frame in a
-  six-macro beat RAM, and the unit alone synthesizes to 18,956 cells, 4,573
-  flops, 4,405 um² and 6 RAM macros (design review, R3-4).
-  unchanged in size. The figures of these changes have not been measured
-  with `make synth`. The servo keeps its 32 registers in one
-  `fakeregfile_128x64` macro, the smallest one-read one-write macro that the
-  RAM wrapper maps, so 96 of its 128 words are unused. Its measurement queue
-  (4 entries of 259 bits) and the readback registers stay in flops.
-- Layout: gq_servo, gq_tod and gq_rx have not been laid out yet. gq_match
-  (about 69,000 cells), gq_tx and gq_regs (about 55,000 and 51,000 cells
-  before the area changes) need reduced sizes or more memory than the 24 GB
-  of the machine here, and gq_tx and gq_regs have no size parameter yet.
-  unchanged in size. The figures of these changes have not been measured
-  with `make synth`.
-- Layout: gq_servo, gq_tod, gq_rx and gq_regs have not been laid out yet.
-  gq_regs now synthesizes to about 29,400 cells and is meant to be laid out
-  whole. gq_match (about 100,000 cells) and gq_tx (about 55,000 cells before
-  the area changes) need reduced sizes or more memory than the 24 GB of the
-  machine here, and gq_tx has no size parameter yet.
+- Release: this version is not a release. Five of the seven units have not
+  been laid out (see Place and route), so `make pnr` does not yet pass for
+  every unit.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
@@ -289,27 +234,25 @@ this version.
   Delay every N Syncs, up to N - 1 Syncs after the first frequency estimate
   are discarded before the one step. A start offset of about 1 s or more can
   add a forced step when the seconds of a Sync are two apart.
-- Formal: the match store's entry, slot and output properties are proved by
-  k-induction at 4 entries, with the engine using 4 of its 16 slots. The
-  order of requests through its FIFOs and pipeline is checked only for 8
-  cycles from reset, because two attempts at an induction did not close, and
-  the 64-entry store only for 8 cycles and only for its entry properties.
-  Every other property is proved by k-induction. The M26 equivalence proof
-  runs on the match block at 4 entries.
-- The egress path stores `tkeep` as a last-byte index, so `tx_in` must keep
-  the `tkeep` rule of the specification (all ones except on the last beat,
-  contiguous from bit 0 there). `gq_tx_chk` checks it.
-- Run time: the check command has not been timed end to end since the
-  changes described under Run time, on eight cores or on two, so the time of
-  each stage after them is not known. Before them `.ci/run` took 3,015 s on
-  eight cores here, of which `make mutants` and `make coverage` took about 18
-  minutes each. The coverage and mutant figures under Measured results were
-  taken before these changes.
-- Both paths store `tkeep` as a last-byte index, so `rx_in` and `tx_in` must
-  keep the `tkeep` rule of the specification (all ones except on the last
-  beat, contiguous from bit 0 there). `gq_rx_chk` and `gq_tx_chk` check it.
-- The accuracy tests (`acc_*`) draw every burst with `randomize()` and take
-  several minutes each, far longer than before. The whole check command took
-  56 minutes on eight cores here, of which `make mutants` and
-  `make coverage` took about 18 minutes each, and it has not been timed on
-  two cores.
+- Formal: the order of requests through the match store's FIFOs and pipeline
+  is checked only for 8 cycles from reset, because two attempts at an
+  induction did not close, and the 64-entry store only for 8 cycles and only
+  for its entry properties. Every other property is proved by k-induction,
+  the match store's at 4 entries. The event queue's proofs replace its RAM by a one-bit model,
+  which a separate run proves on the flop array of `gq_ram_1r1w`, not on the
+  macros. The M26 equivalence proof runs on the match block at 4 entries.
+- Both stream paths store `tkeep` as a last-byte index, so `rx_in` and
+  `tx_in` must keep the `tkeep` rule of the specification (all ones except
+  on the last beat, contiguous from bit 0 there). `gq_rx_chk` and `gq_tx_chk`
+  check it.
+- The egress queues of timestamp, key and computed fields hold only frames of
+  two beats or more, because a one-beat frame is never rewritten. No test
+  sends a one-beat frame (below the Ethernet minimum) on either path.
+- RAM use: the match store's two payload buffers have 64 words, of which at
+  most 12 are in use, because 64 words is what maps them to the macros. Its
+  test `match_payload_bound` fails with a 4-word buffer but not with an
+  8-word one, so the depth of 12 rests on the bound in the design review
+  (R3-6). The servo's 32 registers use 32 of the 128 words of its macro.
+- Check time: `.ci/run` needs 228 minutes of processor time (see Run
+  time), so on two cores it needs at least 114 minutes, close to the
+  120-minute limit. `make mutants` is the largest share.
