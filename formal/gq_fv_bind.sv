@@ -51,6 +51,23 @@ bind gq_regs_evq gq_regs_evq_fv_chk #(
     .pop_act   (pop_act)
 );
 
+bind gq_regs gq_regs_fv_chk #(
+    .SOURCES(SOURCES),
+    .DROPS  (DROPS)
+) u_fv_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .psel      (psel),
+    .penable   (penable),
+    .pwrite    (pwrite),
+    .paddr     (paddr),
+    .prdata    (prdata),
+    .pslverr   (pslverr),
+    .count_bits(count_bits),
+    .evq_drop  (evq_drop),
+    .counter   (counter)
+);
+
 bind gq_fup gq_fup_fv_chk u_fv_chk (
     .clk         (clk),
     .rst_n       (rst_n),

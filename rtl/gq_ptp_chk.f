@@ -20,6 +20,7 @@ rtl/servo/gq_servo_bind.sv
 formal/gq_fifo_fv_chk.sv
 formal/gq_rx_buf_fv_chk.sv
 formal/gq_regs_evq_fv_chk.sv
+formal/gq_regs_fv_chk.sv
 formal/gq_fup_fv_chk.sv
 formal/gq_match_arb_fv_chk.sv
 formal/gq_ram_1r1w_fv_chk.sv
