@@ -291,9 +291,9 @@ checks. *Not checked* marks an item that no test checks.
        (``store_full``, ``template_drop``, ``rx_overflow``,
        ``evq_overflow``)
    * - Several increments of one counter in one cycle, read latency
-     - unit only (``regs_unit_counters``)
+     - unit only (``regs_unit_counters``, formal ``gq_regs``)
    * - Counter wrap at 2^32
-     - not checked
+     - unit only (formal ``gq_regs``)
    * - Event queue: order, full-queue drop, pop meeting a record, account
      - ``tod_evq_full``, ``frm_b2b_sync6``, every frame test
    * - Event queue source buffers and round robin between sources
@@ -525,6 +525,13 @@ relations and the place of the tracked word. The event queue proof is split
 into four layers, and each layer assumes the lemmas of the layers below it,
 which are proven in their own runs.
 
+The counter proof picks one of the 41 counters freely in the same way and
+keeps a model of it beside the design. The model adds, modulo 2^32, the
+increments of every unit and every drop pulse of the event queue, three
+cycles late, as the specification gives the read latency. Because the
+induction starts from any state that holds the properties, it covers every
+counter value, also 0xFFFF_FFFF, which no simulation reaches from reset.
+
 The event queue harness does not keep the 64-record RAM. Its read data is
 cut, and the harness models only the tracked bit of one word, picked freely
 like the tracked bit, to which the tracked record is written. A write to that
@@ -573,6 +580,12 @@ Harnesses
    * - ``gq_match_arb``
      - as built, three request FIFOs and the age-out requester
      - none
+   * - ``gq_regs``
+     - as built, 41 counters and the APB read path, with the event queue
+       cut, so that its drop pulses are free
+     - every unit raises only its own counters, as ``a_count_owned`` checks
+       in simulation, and an access phase keeps the address of its setup
+       phase or follows reset
 
 Properties
 ~~~~~~~~~~
@@ -735,6 +748,20 @@ the checker of the same block unless a file is given.
      - proof, k = 1
      - pass
      - ``gq_match_arb_fv_chk``
+   * - ``gq_regs``
+     - ``a_count_step``
+     - every counter adds the increments that it takes in a cycle, modulo
+       2^32, so it goes on from zero after 0xFFFF_FFFF
+     - proof, k = 1
+     - pass
+     - ``gq_regs_fv_chk``, same name
+   * - ``gq_regs``
+     - ``a_read``
+     - a counter read in an access phase in cycle c returns every increment
+       made up to cycle c - 3 and none made later, and no error
+     - proof, k = 1
+     - pass
+     - ``gq_regs_fv_chk``, ``a_read`` and ``a_count_value``
 
 Each proof was shown to fail with a fault applied to a copy of the RTL. An
 induction that fails on a fault ends as undecided, so each fault was also run
@@ -845,6 +872,16 @@ as a bounded check, which gives a trace from reset.
    * - ``gq_match_arb``
      - the priority pointer stays where it is
      - ``a_serve``
+   * - ``gq_regs``
+     - a counter stays at 0xFFFF_FFFF instead of wrapping
+     - ``a_count_step``, ``a_layout_count`` (induction only, a trace needs
+       2^32 increments)
+   * - ``gq_regs``
+     - a counter wraps at 2^31
+     - ``a_count_step``, ``a_layout_count`` (induction only)
+   * - ``gq_regs``
+     - a counter read adds the increments of the last stage, one cycle early
+     - ``a_read`` (induction, and bounded at cycle 3)
 
 Match store
 ~~~~~~~~~~~
@@ -1048,10 +1085,10 @@ Run times
 ~~~~~~~~~
 
 The table gives the processor time of every run as ``make formal`` printed it
-with ``FORMAL_JOBS=2`` on the shared eight-core machine. All 19 runs together
-take 276 s of processor time, and the longest run takes 78 s. With about
-four other jobs per core on the machine, the target took 5 minutes 36 seconds
-of wall time. With ``FORMAL_JOBS=4`` and more load, single runs took up to
+with ``FORMAL_JOBS=2`` on the shared eight-core machine. All 20 runs together
+take 256 s of processor time, and the longest run takes 75 s. With a load
+average of about 14 on the machine, the target took 3 minutes 40 seconds of
+wall time. With ``FORMAL_JOBS=4`` and more load, single runs took up to
 eight times their processor time.
 
 .. list-table::
@@ -1065,23 +1102,23 @@ eight times their processor time.
    * - ``gq_match`` ``entries``
      - proof, k = 1
      - bitwuzla
-     - 16
+     - 12
    * - ``gq_match`` ``slots``
      - proof, k = 3
      - bitwuzla
-     - 20
+     - 18
    * - ``gq_match`` ``outputs``
      - proof, k = 3
      - yices
-     - 12
+     - 9
    * - ``gq_match_order``
      - bounded, 8 cycles
      - bitwuzla
-     - 41
+     - 34
    * - ``gq_match_full``
      - bounded, 8 cycles
      - bitwuzla
-     - 78
+     - 75
    * - ``gq_regs_evq`` ``control``
      - proof, k = 1
      - bitwuzla
@@ -1093,19 +1130,19 @@ eight times their processor time.
    * - ``gq_regs_evq`` ``queue``
      - proof, k = 1
      - bitwuzla
-     - 10
+     - 9
    * - ``gq_regs_evq`` ``head``
      - proof, k = 1
      - bitwuzla
-     - 10
+     - 11
    * - ``gq_regs_evq`` ``ram``
      - proof, k = 1
      - bitwuzla
-     - 36
+     - 31
    * - ``gq_fup`` ``slots``
      - proof, k = 1
      - bitwuzla
-     - 16
+     - 15
    * - ``gq_rx_buf`` ``d4``, ``d8``
      - proof, k = 6
      - yices
@@ -1118,6 +1155,10 @@ eight times their processor time.
      - proof, k = 1
      - yices
      - below 1
+   * - ``gq_regs`` ``counters``
+     - proof, k = 1
+     - yices
+     - 5
 
 The netlist check of Yosys takes about 13 s on a wide RAM, so the scripts
 read the design and clean it without ``prep``, whose two checks SymbiYosys
@@ -1148,6 +1189,9 @@ RTL again, and every run named below failed on it.
    * - ``gq_match_arb`` ``serve``
      - the priority pointer stays where it is
      - ``a_layout_rr`` (induction, and bounded at cycle 3)
+   * - ``gq_regs`` ``counters``
+     - a counter stays at 0xFFFF_FFFF instead of wrapping
+     - ``a_count_step``, ``a_layout_count`` (induction)
    * - ``gq_match`` ``entries``
      - the request one ahead does not pass its allocation to the next
        request with the same key
@@ -1196,7 +1240,9 @@ in ``gq_regs_evq_chk`` checks in simulation that every source keeps to it.
 In the same way every counter belongs to the units that increment it, and the
 counters take the increments of those units only, so ``a_count_owned`` in
 ``gq_regs_chk`` checks in simulation that no unit increments a counter of
-another. The
+another. The counter proof takes the drop pulses of the event queue as free
+inputs, and the event queue proofs show that every dropped record gives one
+pulse (``a_account``). The
 template data of ``gq_fup`` is not checked, because its RAM output is left
 free.
 

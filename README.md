@@ -104,7 +104,7 @@ Builds, tests, mutants and proofs size their parallel jobs from `nproc`
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`, a copy per row that builds only its test's harness (through ccache), and proves the rows listed as equivalent (see `dv/mutants/README.rst`). |
 | `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point or on a passing test without data (see `doc/verification.rst`). |
-| `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue and its RAM, the template slots and the match store (see `doc/verification.rst`). |
+| `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue and its RAM, the template slots and the match store, and of the counters' wrap and read latency (see `doc/verification.rst`). |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners, of the whole core and of each unit alone (not in CI). |
 | `make pnr` | The stock OpenROAD flow on each unit through its block in `syn/blocks/` (`UNIT=gq_fup` for one), checked by `syn/check_pnr.py` for routed nets, router DRC and setup and hold slack at WC and BC (not in CI). |
 | `make synth-gl` | The synthesized netlist in Icarus from unknown state, with one short test (not in CI). |
@@ -209,7 +209,7 @@ and is to be laid out at `ENTRIES 16`, which has not been run either.
 | Servo acquisition from reset, +-100 ppm and 1 s off, 20 us, 62.5 ms and 1 s Syncs | at most one step, locked from the fifth Sync (specification) | one step, no rejected sample, locked from Sync 5 in every case, 0.20 to 0.59 ns peak after lock | `make test` (`servo_acquire_*`) |
 | Simulation tests and the C header test | every test passes | 127 simulation tests and the header test pass, each simulation from random initial state; the known-issues list is empty | `make test` |
 | RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,720 of 2,724), 100% of branches (730 of 730), 141 of 141 cover points | `make coverage` |
-| Formal runs | every run passes | 19 of 19 pass: 17 proved by k-induction, 2 bounded to 8 cycles (see known issues), 65 s of wall time on eight cores | `make formal` |
+| Formal runs | every run passes | 20 of 20 pass: 18 proved by k-induction, 2 bounded to 8 cycles (see known issues), 256 s of processor time with `FORMAL_JOBS=2` on the shared machine | `make formal` |
 | Planted test bugs, all 30 rows | every row killed, proved equivalent or one of two waivers | 24 killed, 4 proved equivalent (M14, M18, M19, M26), 2 waived (M03, M04) | `make mutants` |
 | Cells and area after synthesis, whole core | none given | 208,720 cells, 38,755 um², 30 RAM macros | `make synth` |
 | Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 275 ps (servo), every unit path group positive | `make synth` |
