@@ -580,6 +580,10 @@ Match requests
 
 A frame issues at most one request, at its last beat, and only when it has no
 MAC error, is PTP and not malformed, and its capture had valid local time.
+If the last beat is taken from ``rx_in`` in cycle L, the domain, parent
+identity and port identity are read in cycle L + 3 (``PARSE_LAT``), the role
+and ``servo_en`` in cycle L + 4 (``D_RX``), and the request follows one cycle
+later.
 The error marks of an overflow cut and of the first frame after reset do not
 suppress the request, because they concern ``rx_out`` only.
 
