@@ -226,7 +226,9 @@ checks. *Not checked* marks an item that no test checks.
      - ``frm_master_basic``, ``frm_slave_basic``, ``frm_ts_req``,
        ``frm_b2b_sync6``
    * - Role and enables read ``CAPTURE_LAT`` cycles after the last beat
-     - not checked (tests change the role only at quiet points)
+       on ``tx_out``, and at the last beat on ``rx_in``
+     - ``frm_capture_read`` (egress), ``frm_capture_read_rx`` (ingress,
+       fails, see the known issues)
    * - Store outcomes: allocate, complete, duplicate timestamp and template,
        store full, insert without valid time, lookup hit and miss
      - ``frm_template_order``, ``frm_full``, ``frm_tmpl_drop``,
@@ -237,13 +239,14 @@ checks. *Not checked* marks an item that no test checks.
    * - Flush on a role change
      - ``frm_age_role``, ``frm_parent_match``
    * - Age-out and flush timing bounds, flush that finds its entry reused
-     - unit only (``match_age``, ``match_role_flush``, ``match_flush_rate``,
-       ``match_stale_flush``)
+     - ``frm_age_flush_timing`` (``match_age``, ``match_role_flush``,
+       ``match_flush_rate`` and ``match_stale_flush`` in the unit bench)
    * - Store arbiter order, FIFO bound, outcome 7 cycles after issue
      - unit only (``match_arbiter``, ``match_fifo_bound``, formal
        ``gq_match_arb`` and ``gq_match``)
    * - Role change while requests are in flight
-     - unit only (``match_rand_roles``)
+     - ``frm_role_inflight`` (egress requests), ``match_rand_roles`` in the
+       unit bench
    * - sequenceId wrap from 65535 to 0 (corner case)
      - ``frm_seq_wrap``, ``frm_random_*``
    * - Template before its Sync's egress timestamp (corner case)
@@ -299,7 +302,10 @@ checks. *Not checked* marks an item that no test checks.
    * - Event queue source buffers and round robin between sources
      - unit only (``regs_unit_evq``, formal ``gq_regs_evq``)
    * - Template slot freed and taken in the same cycle
-     - unit only (formal ``gq_fup``)
+     - ``frm_slot_race`` (outcome and slot contents), formal ``gq_fup``
+       (the cycle itself)
+   * - Frames of one beat, below the Ethernet minimum, on both paths
+     - ``frm_one_beat``
 
 ``frm_reset_state`` resets the instance in mid-traffic while the store holds
 26 entries, 8 template slots are taken and the event queue holds 6 records.
@@ -315,6 +321,47 @@ filled frame. ``lock_threshold_step`` and ``lock_threshold_slew`` raise
 the acquisition decides on either side of it. ``lock_outlier`` moves one
 Follow_Up by 250 ns after lock. Every lock test compares the servo's step and
 outlier records, its counters and its sticky bits with the float model.
+
+The port model takes a ``CTRL`` write into account from the cycle after its
+access phase. It decides the insert or event of an egress frame with the role
+and enables of ``CAPTURE_LAT`` cycles after the frame's last beat on
+``tx_out``. The specification names no such cycle for an ingress request, so
+the model decides it with the role and enables of the cycle of the last beat
+on ``rx_in``, where the specification places the request.
+``frm_capture_read`` and ``frm_capture_read_rx`` first check that ``irq``
+rises in the cycle after an ``IRQ_EN`` write, which ties the cycle of every
+later write to the specification. They then change the role, ``hw_fup_en`` or
+``servo_en`` so that the new value takes effect one cycle before, in, and one
+cycle after the read for a Sync or a Delay_Req, on ``tx_in`` and on ``rx_in``
+respectively. ``frm_role_inflight`` changes the role four times while a
+back-to-back stream of Syncs and Delay_Reqs leaves ``tx_out``, with entries of
+both paths in the store, and then sends the templates of the Syncs still
+open.
+
+``frm_age_flush_timing`` finds the cycle of a store outcome from the rise of
+``irq`` on ``evq_nonempty``, two cycles after the outcome. It checks the
+age-out window of a Sync at three phases of the age tick, five flush outcomes
+in cycles r + 9 to r + 13 (``EVQ_STATUS`` read every other cycle), and the
+flush of an entry allocated after the change, which must come no earlier than
+i + 13. It then sends a Sync whose insert is read in the cycle before a change
+to slave, so that its fill frees a ``SYNC_TX`` entry just before the first
+flush request, and a Delay_Req right behind it allocates a ``DREQ_TX`` entry.
+The first flush outcome must fall within r + 9 to r + 16, and the Delay_Req
+entry must still answer its Delay_Resp afterwards.
+
+``frm_slot_race`` holds every template slot and sends a template 7 to 33
+cycles after the last beat of a Sync whose fill frees a slot. The cycle in
+which the engine sees the template and the free is not visible at the ports,
+so the test takes the outcome (dropped or written into the freed slot) from
+``CNT_TEMPLATE_DROP``, and the model checks the rest: the drop record, the
+filled frame of the freed slot, which a slot taken too early would overwrite,
+and at the end the fill of every template in the buffer. A template that the
+merge holds behind the filled frame arrives 24 cycles after the Sync or
+later. ``frm_one_beat`` sends frames of 1 to 32 bytes with zero to two tags,
+L2, IPv4 and IPv6 headers and another EtherType on both paths, spaced as the
+MAC spaces them, between normal frames and then in a random mix. The model
+counts a tag once its TPID is held, as the parser rules of the specification
+say.
 
 Each new test was run against a copy of the testbench or the RTL with one
 fault, and fails on it:
@@ -346,6 +393,36 @@ fault, and fails on it:
        the Delay_Resp of the same sequenceId 250 ns early
      - fails with 13 errors (readback differs from Sync 80 on, and the
        outlier record names another Sync)
+   * - ``frm_capture_read``
+     - the port model reads the role and enables of an egress frame
+       ``CAPTURE_LAT`` + 1 cycles after its last beat, and in a second copy
+       ``CAPTURE_LAT`` - 1 cycles after it
+     - fails with 37 and 38 errors (the write landing after the read cycle,
+       and the one landing in it, decide the Sync or Delay_Req the other
+       way)
+   * - ``frm_capture_read_rx``
+     - none, because it fails on the design (see the known issues)
+     - with writes landing up to 6 cycles after the last beat on ``rx_in``,
+       a change in effect up to 4 cycles after it still decides the request
+   * - ``frm_role_inflight``
+     - the port model decides egress outcomes at the last beat, and in a
+       second copy it flushes nothing on a role change
+     - fails with 11 and 61 errors
+   * - ``frm_age_flush_timing``
+     - the age comparison of ``gq_match_age.sv`` uses ``>`` instead of ``>=``
+     - fails with 3 errors (each age-out outcome one tick past its window)
+   * - ``frm_slot_race``
+     - a fill job frees its slot at once in ``gq_fup.sv``, as a drop job
+       does, built without the checker modules
+     - fails with 48 errors (a template 11 cycles after the Sync takes the
+       slot, and the waiting Follow_Up of that slot leaves with the
+       template's bytes). With the checkers bound, ``a_free_list`` in
+       ``gq_fup_chk.sv`` stops the run first.
+   * - ``frm_one_beat``
+     - the parser counts an outer tag without checking that byte 13 is held
+       (one line of ``gq_pkt_parse.sv``)
+     - fails with 2 errors (two one-beat frames on ``rx_in`` classified
+       with a tag whose TPID they do not hold)
 
 Coverage
 --------

@@ -150,10 +150,11 @@ package gq_frame_pkg;
     };
     if (n < 14) return p;
     etype = get_field(b, off, 2);
+    // A tag counts once its TPID is held, and the EtherType after it only when both its bytes are
     while (p.vlans < 2 && (etype == ETH_VLAN_C || etype == ETH_VLAN_S)) begin
-      if (n < off + 6) return p;
       off += 4;
       p.vlans++;
+      if (n < off + 2) return p;
       etype = get_field(b, off, 2);
     end
     off += 2;

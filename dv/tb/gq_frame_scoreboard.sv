@@ -10,6 +10,16 @@ package gq_frame_env_pkg;
   localparam int unsigned SERVO_COUNTERS_FIRST = CNT_SERVO_OUTLIER;
   localparam int unsigned SERVO_COUNTERS_LAST = CNT_SERVO_MEAS_DROP;
 
+  // Egress frame whose insert or event waits for the read of the role and enables
+  class gq_tx_action;
+    gq_tx_exp              x;
+    bit                    err;
+    gq_tod_sample_t        tod;
+    logic           [ 1:0] lane;
+    logic           [15:0] pcs;
+    longint                last_cycle;
+  endclass
+
   class gq_frame_env;
     virtual gq_apb_vif apb_vif;
     virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in;
@@ -29,6 +39,7 @@ package gq_frame_env_pkg;
     string pcap_path = "";
 
     longint cycle = 0;
+    realtime edge_time = -1.0;
     gq_tod_sample_t tod_hist[HIST];
     bit txo_ready_hist[HIST];
 
@@ -69,6 +80,21 @@ package gq_frame_env_pkg;
     longint gapped_last[$];
     longint rx_mismatch_frames = 0;
     bit rx_beat_bad = 0;
+
+    // CTRL writes not yet in effect, and egress outcomes waiting for their read cycle
+    longint ctrl_due[$];
+    logic [31:0] ctrl_value[$];
+    gq_tx_action tx_actions[$];
+    longint ctrl_last_effect = -1;
+    int unsigned rxi_starts = 0;
+    longint rxi_start_cycle = -1;
+    int unsigned txi_starts = 0;
+    longint txi_start_cycle = -1;
+    int unsigned txo_ends = 0;
+    longint txo_end_cycle = -1;
+    int unsigned irq_rises = 0;
+    longint irq_rise_cycle = -1;
+    bit irq_last = 0;
 
     // software side
     gq_event_t ev_seen[$];
@@ -156,11 +182,17 @@ package gq_frame_env_pkg;
     task automatic monitor();
       forever begin
         @(port.cb);
+        edge_time = $realtime;
         cycle++;
         sample ();
         drive_next();
       end
     endtask
+
+    // Cycle of the clock edge that the calling process has just woken on
+    function longint now_cycle();
+      return ($realtime == edge_time) ? cycle : cycle + 1;
+    endfunction
 
     function gq_tod_sample_t tod_at(longint c);
       return tod_hist[c%HIST];
@@ -175,6 +207,9 @@ package gq_frame_env_pkg;
       gapped_first.delete();
       gapped_last.delete();
       ev_seen.delete();
+      ctrl_due.delete();
+      ctrl_value.delete();
+      tx_actions.delete();
       sync_log_total = 0;
       drops_seen = 0;
       ctrl_shadow = 0;
@@ -242,6 +277,13 @@ package gq_frame_env_pkg;
       end
       gq_report::check(rx_in.cb.tready === 1'b1 || !rx_in.cb.tvalid, $sformatf(
                        "rx_in_tready low out of reset at cycle %0d", cycle));
+      if (port.cb.irq === 1'b1 && !irq_last) begin
+        irq_rises++;
+        irq_rise_cycle = cycle;
+      end
+      irq_last = port.cb.irq === 1'b1;
+      apply_ctrl();
+      run_tx_actions();
       sample_rx(tod);
       sample_tx_in();
       sample_tx_out(tod);
@@ -257,6 +299,10 @@ package gq_frame_env_pkg;
       gq_rx_beat exp;
       bit ready = rx_out.cb.tready;
       bit valid = rx_out.cb.tvalid;
+      if (rx_in.cb.tvalid && rx_in.cb.tready && rx_in.cb.tuser[RX_IN_USER_W-1]) begin
+        rxi_starts++;
+        rxi_start_cycle = cycle;
+      end
       if (rx_in.cb.tvalid && rx_in.cb.tready)
         model.rx_beat(cycle, rx_in.cb.tdata, rx_in.cb.tkeep, rx_in.cb.tlast, rx_in.cb.tuser, tod);
       model.rx_enter(cycle);
@@ -348,6 +394,8 @@ package gq_frame_env_pkg;
         txi_cur = new($sformatf("tx_in frame at cycle %0d", cycle));
         txi_cur.tmpl = user.tmpl;
         txi_cur.ts_req = user.ts_req;
+        txi_starts++;
+        txi_start_cycle = cycle;
       end else if (cycle != txi_cur.beat_cycle[$] + 1) begin
         txi_cur.gap_free = 0;
       end
@@ -389,6 +437,8 @@ package gq_frame_env_pkg;
       txo_cycles.push_back(cycle);
       if (last) begin
         txo_active = 0;
+        txo_ends++;
+        txo_end_cycle = cycle;
         gq_report::check(txo_user_ok, "tx_out_tuser is zero before the last beat");
         tx_frame_out(user[0]);
       end
@@ -423,7 +473,38 @@ package gq_frame_env_pkg;
       if (x.injected) inj_frames_out++;
       else check_tx_latency(x);
       write_pcap(x);
-      model.tx_out_frame(x, x.err | first, txo_tod, txo_lane, txo_pcs, cycle);
+      begin
+        gq_tx_action a = new();
+        a.x = x;
+        a.err = x.err | first;
+        a.tod = txo_tod;
+        a.lane = txo_lane;
+        a.pcs = txo_pcs;
+        a.last_cycle = cycle;
+        tx_actions.push_back(a);
+      end
+    endfunction
+
+    // Egress outcomes act with the role and enables of CAPTURE_LAT cycles after the last beat
+    function void run_tx_actions();
+      while (tx_actions.size() > 0 && tx_actions[0].last_cycle + CAPTURE_LAT <= cycle) begin
+        gq_tx_action a = tx_actions.pop_front();
+        model.tx_out_frame(a.x, a.err, a.tod, a.lane, a.pcs, a.last_cycle);
+      end
+    endfunction
+
+    // A CTRL write takes effect in the cycle after its access phase
+    function void apply_ctrl();
+      while (ctrl_due.size() > 0 && ctrl_due[0] <= cycle) begin
+        logic [31:0] data = ctrl_value.pop_front();
+        gq_cfg_model c = model.cfg;
+        void'(ctrl_due.pop_front());
+        c.drive_en  = data[CTRL_DRIVE_EN];
+        c.servo_en  = data[CTRL_SERVO_EN];
+        c.hw_fup_en = data[CTRL_HW_FUP_EN];
+        model.age(cycle);
+        model.set_role(gq_role_e'(data[1:0]), cycle);
+      end
     endfunction
 
     function void write_pcap(gq_tx_exp x);
@@ -597,11 +678,9 @@ package gq_frame_env_pkg;
       case (addr)
         REG_CTRL: begin
           ctrl_shadow = data;
-          c.drive_en  = data[CTRL_DRIVE_EN];
-          c.servo_en  = data[CTRL_SERVO_EN];
-          c.hw_fup_en = data[CTRL_HW_FUP_EN];
-          model.age(cycle);
-          model.set_role(gq_role_e'(data[1:0]), cycle);
+          ctrl_last_effect = now_cycle() + 1;
+          ctrl_due.push_back(ctrl_last_effect);
+          ctrl_value.push_back(data);
         end
         REG_PORT_ID_HI: c.port_id[79:48] = data;
         REG_PORT_ID_LO: c.port_id[47:16] = data;
@@ -732,9 +811,10 @@ package gq_frame_env_pkg;
     endtask
 
     function bit quiet();
-      return !rxd.busy && rxd.queue.size() == 0 && !txd.busy && txd.queue.size() == 0 &&
-          model.rxb.empty() && model.pass_q.size() == 0 && model.inj_q.size() == 0 &&
-          txi_cur == null && !txo_active && model.rx_cur == null;
+      return ctrl_due.size() == 0 && tx_actions.size() == 0 && !rxd.busy &&
+          rxd.queue.size() == 0 && !txd.busy && txd.queue.size() == 0 && model.rxb.empty() &&
+          model.pass_q.size() == 0 && model.inj_q.size() == 0 && txi_cur == null &&
+          !txo_active && model.rx_cur == null;
     endfunction
 
     // Wait until every frame has left and nothing is due

@@ -254,6 +254,11 @@ package gq_port_model_pkg;
     int unsigned slot_unpredicted = 0;
     int unsigned slot_events = 0;
 
+    // template whose slot choice the test settles once it has seen the outcome
+    bit hold_next_template = 0;
+    gq_frame held_frame = null;
+    longint held_at = -1;
+
     function new();
       cfg = new();
       rxb = new();
@@ -281,6 +286,8 @@ package gq_port_model_pkg;
       end
       slot_unknown = 0;
       unknown_free_hi = -1;
+      hold_next_template = 0;
+      held_frame = null;
     endfunction
 
     function void count(gq_counter_e c);
@@ -717,6 +724,13 @@ package gq_port_model_pkg;
     // Egress: a frame accepted whole on tx_in
     function void tx_in_frame(gq_frame f, longint now);
       gq_pm_t p = parse_frame(f.data);
+      if (f.tmpl && hold_next_template) begin
+        hold_next_template = 0;
+        held_frame = f;
+        held_at = now;
+        count(CNT_TX_TEMPLATES);
+        return;
+      end
       if (f.tmpl) begin
         gq_tmpl_model t;
         longint first = (f.beat_cycle.size() > 0) ? f.beat_cycle[0] : now;
@@ -786,6 +800,31 @@ package gq_port_model_pkg;
         x.name = f.name;
         pass_q.push_back(x);
       end
+    endfunction
+
+    // Settle the held template: dropped for want of a slot, or written into the given slot
+    function void settle_held(bit dropped, int slot);
+      gq_pm_t p = parse_frame(held_frame.data);
+      gq_tmpl_model t;
+      if (dropped) begin
+        engine_drop(p, "template with no slot free at its first beat", 0);
+        held_frame = null;
+        return;
+      end
+      slots_used++;
+      t = new();
+      t.slot = slot;
+      slot_owner[slot] = t;
+      t.data = held_frame.data;
+      t.pm = p;
+      t.accepted = held_at;
+      t.key.domain = p.domain;
+      t.key.seq_id = p.seq;
+      t.mcls = (p.msg_type == MSG_FOLLOW_UP) ? CLS_SYNC_TX : CLS_DREQ_RX;
+      t.key.port_id = (p.msg_type == MSG_FOLLOW_UP) ? p.src_port : p.req_port;
+      t.key.mcls = t.mcls;
+      template_req(t, held_at);
+      held_frame = null;
     endfunction
 
     // Egress: a frame that left tx_out, with its capture

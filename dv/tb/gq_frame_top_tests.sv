@@ -1,0 +1,655 @@
+// Frame path timing tests of the single-port harness
+
+package gq_frame_top_tests;
+  import gq_pkg::*;
+  import gq_tb_pkg::*;
+  import gq_frame_pkg::*;
+  import gq_port_model_pkg::*;
+  import gq_frame_env_pkg::*;
+  import gq_frame_tests::*;
+
+  // Tests of this package, dispatched by the harness
+  function automatic bit has(string test);
+    return test inside {"frm_capture_read", "frm_capture_read_rx", "frm_role_inflight",
+                        "frm_age_flush_timing", "frm_slot_race", "frm_one_beat"};
+  endfunction
+
+  function automatic logic [31:0] ctrl_word(gq_role_e role, bit servo_en, bit hw_fup_en);
+    logic [31:0] v = '0;
+    v[1:0] = role;
+    v[CTRL_DRIVE_EN] = 1'b1;
+    v[CTRL_SERVO_EN] = servo_en;
+    v[CTRL_HW_FUP_EN] = hw_fup_en;
+    return v;
+  endfunction
+
+  // Wake on the clock edge of cycle c
+  task automatic wait_for_cycle(gq_frame_env env, longint c);
+    while (env.now_cycle() < c) env.wait_cycles(1);
+  endtask
+
+  // Stop the event reader so that the APB is free and the queue keeps its records
+  task automatic hold_drain(gq_frame_env env);
+    env.drain_on = 0;
+    while (env.drain_busy) env.wait_cycles(1);
+  endtask
+
+  // Write a register so that the new value is in effect from cycle `effect` on
+  task automatic land_write(gq_frame_env env, logic [11:0] addr, logic [31:0] value, longint effect,
+                            string what);
+    longint access;
+    gq_report::check(
+        env.now_cycle() <= effect - 3, $sformatf(
+        "%s: cycle %0d is too late to land a write in cycle %0d", what, env.now_cycle(), effect));
+    wait_for_cycle(env, effect - 3);
+    env.reg_write(addr, value);
+    access = env.now_cycle();
+    gq_report::check(access + 1 == effect, $sformatf(
+                     "%s: write in effect from cycle %0d, wanted %0d", what, access + 1, effect));
+  endtask
+
+  // Send a frame on rx_in and return the cycle of its last beat there
+  task automatic rx_last_beat(gq_frame_seq q, gq_frame f, output longint last);
+    int unsigned starts = q.env.rxi_starts;
+    q.send_rx(f);
+    while (q.env.rxi_starts == starts) q.env.wait_cycles(1);
+    last = q.env.rxi_start_cycle + f.beats() - 1;
+  endtask
+
+  // Send a gap-free frame on tx_in, and another one right behind it when given, and return the
+  // cycle of the first frame's last beat on tx_out
+  task automatic tx_last_beat(gq_frame_seq q, gq_frame f, output longint last,
+                              input gq_frame behind = null);
+    int unsigned starts = q.env.txi_starts;
+    q.send_tx(f);
+    if (behind != null) q.send_tx(behind);
+    while (q.env.txi_starts == starts) q.env.wait_cycles(1);
+    last = q.env.txi_start_cycle + f.beats() - 1 + D_TX;
+  endtask
+
+  // irq follows STATUS & IRQ_EN in the cycle after the access phase of an IRQ_EN write. The
+  // other tests of this package rely on this to place their writes, so check it first.
+  task automatic check_write_timing(gq_frame_seq q);
+    longint effect;
+    q.send_template(q.spec(q.stacks[0], MSG_ANNOUNCE, 16'd7, OWN_PORT),
+                    "Announce template setting template_drop");
+    q.env.wait_quiet();
+    q.env.check_point("template_drop set");
+    hold_drain(q.env);
+    q.env.wait_cycles(4);
+    gq_report::check(q.env.port.cb.irq === 1'b0, "irq low with IRQ_EN clear");
+    effect = q.env.now_cycle() + 6;
+    land_write(q.env, REG_IRQ_EN, 32'(1 << ST_TEMPLATE_DROP), effect, "IRQ_EN write");
+    q.env.wait_cycles(6);
+    gq_report::check(q.env.irq_rise_cycle == effect, $sformatf(
+                     "irq rises in cycle %0d, the write is in effect from cycle %0d",
+                     q.env.irq_rise_cycle,
+                     effect
+                     ));
+    q.env.reg_write(REG_IRQ_EN, 32'd0);
+    q.env.wait_cycles(4);
+  endtask
+
+  // Cycle of the next store outcome into an empty queue, from the rise of irq on evq_nonempty
+  task automatic first_outcome(gq_frame_seq q, int unsigned rises, int unsigned limit,
+                               output longint outcome);
+    int unsigned waited = 0;
+    while (q.env.irq_rises == rises && waited < limit) begin
+      q.env.wait_cycles(1);
+      waited++;
+    end
+    outcome = (q.env.irq_rises == rises) ? -1 : q.env.irq_rise_cycle - 2;
+    gq_report::check(outcome >= 0, $sformatf("a store outcome within %0d cycles", limit));
+  endtask
+
+  // Role and enables read CAPTURE_LAT cycles after the last beat on tx_out, or at the last beat
+  // on rx_in, with the write landing one cycle before, in and one cycle after that cycle
+  typedef struct {
+    bit ingress;
+    logic [3:0] msg;
+    logic [79:0] port;
+    gq_role_e role_before;
+    bit servo_before;
+    bit fup_before;
+    gq_role_e role_after;
+    bit servo_after;
+    bit fup_after;
+    string what;
+  } gq_landing_t;
+
+  task automatic t_capture_read(gq_frame_seq q, bit ingress);
+    gq_landing_t all[$];
+    gq_landing_t cases[$];
+    int unsigned n = 0;
+    q.bring_up(ROLE_MASTER, 0, 1, 200, 1000);
+    check_write_timing(q);
+    all.push_back('{0, MSG_SYNC, OWN_PORT, ROLE_MASTER, 0, 1, ROLE_MASTER, 0, 0,
+                  "egress Sync, hw_fup_en cleared"});
+    all.push_back('{0, MSG_SYNC, OWN_PORT, ROLE_MASTER, 0, 0, ROLE_MASTER, 0, 1,
+                  "egress Sync, hw_fup_en set"});
+    all.push_back('{0, MSG_SYNC, OWN_PORT, ROLE_MASTER, 0, 1, ROLE_PASSIVE, 0, 1,
+                  "egress Sync, master to passive"});
+    all.push_back('{0, MSG_SYNC, OWN_PORT, ROLE_PASSIVE, 0, 1, ROLE_MASTER, 0, 1,
+                  "egress Sync, passive to master"});
+    all.push_back('{0, MSG_DELAY_REQ, OWN_PORT, ROLE_SLAVE, 1, 0, ROLE_SLAVE, 0, 0,
+                  "egress Delay_Req, servo_en cleared"});
+    all.push_back('{0, MSG_DELAY_REQ, OWN_PORT, ROLE_SLAVE, 0, 0, ROLE_SLAVE, 1, 0,
+                  "egress Delay_Req, servo_en set"});
+    all.push_back('{0, MSG_DELAY_REQ, OWN_PORT, ROLE_SLAVE, 1, 0, ROLE_PASSIVE, 1, 0,
+                  "egress Delay_Req, slave to passive"});
+    all.push_back('{1, MSG_DELAY_REQ, PEER_PORT, ROLE_MASTER, 0, 0, ROLE_PASSIVE, 0, 0,
+                  "ingress Delay_Req, master to passive"});
+    all.push_back('{1, MSG_DELAY_REQ, PEER_PORT, ROLE_PASSIVE, 0, 0, ROLE_MASTER, 0, 0,
+                  "ingress Delay_Req, passive to master"});
+    all.push_back('{1, MSG_SYNC, PARENT_PORT, ROLE_SLAVE, 1, 0, ROLE_SLAVE, 0, 0,
+                  "ingress Sync, servo_en cleared"});
+    all.push_back('{1, MSG_SYNC, PARENT_PORT, ROLE_SLAVE, 0, 0, ROLE_SLAVE, 1, 0,
+                  "ingress Sync, servo_en set"});
+    foreach (all[k]) if (all[k].ingress == ingress) cases.push_back(all[k]);
+    hold_drain(q.env);
+    foreach (cases[k]) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        gq_landing_t c = cases[k];
+        gq_frame_spec s = q.spec(q.stacks[(n*7)%q.stacks.size()], c.msg, 16'(2000 + n), c.port);
+        string what = $sformatf("%s, landing %0d", c.what, offset);
+        gq_frame f;
+        longint last;
+        longint read;
+
+        // Frames of seven beats leave time to place a write before the last rx_in beat
+        s.pad_to = 200;
+        f = q.frame(s, what);
+        q.env.reg_write(REG_CTRL, ctrl_word(c.role_before, c.servo_before, c.fup_before));
+        q.env.wait_quiet();
+        if (c.ingress) begin
+          rx_last_beat(q, f, last);
+          read = last;
+        end else begin
+          tx_last_beat(q, f, last);
+          read = last + CAPTURE_LAT;
+        end
+        land_write(q.env, REG_CTRL, ctrl_word(c.role_after, c.servo_after, c.fup_after),
+                   read + offset, what);
+        q.env.wait_quiet();
+        if (!c.ingress)
+          gq_report::check(
+              q.env.txo_end_cycle == last, $sformatf(
+              "%s: last beat on tx_out in cycle %0d, expected %0d", what, q.env.txo_end_cycle, last
+              ));
+        q.env.check_point(what);
+        n++;
+      end
+    end
+    q.env.reg_write(REG_CTRL, ctrl_word(ROLE_DISABLED, 0, 0));
+    q.env.drain_on = 1;
+    if (ingress) begin
+      q.env.expect_min[CNT_TIMEOUT_OTHER] = 6;
+    end else begin
+      q.env.expect_min[CNT_SYNC_TX_TIMESTAMP] = 6;
+      q.env.expect_min[CNT_SYNC_TIMEOUT] = 3;
+      q.env.expect_min[CNT_TIMEOUT_OTHER] = 3;
+    end
+    q.env.finish(1);
+  endtask
+
+  // Role changes while Sync and Delay_Req requests stream through the store
+  task automatic t_role_inflight(gq_frame_seq q);
+    localparam int unsigned STREAM = 48;
+    gq_role_e roles[4] = '{ROLE_SLAVE, ROLE_MASTER, ROLE_PASSIVE, ROLE_MASTER};
+    gq_frame_spec syncs[int unsigned];
+    int unsigned base;
+    int unsigned completed = 0;
+    q.bring_up(ROLE_MASTER, 1, 1, 200, 1000);
+
+    // Entries of both paths in place before the changes
+    for (int i = 0; i < 4; i++) begin
+      gq_frame_spec s = q.spec(q.stacks[(i*9)%q.stacks.size()], MSG_SYNC, 16'(100 + i), OWN_PORT);
+      syncs[s.seq] = s;
+      q.send_tx(q.frame(s, "Sync open before the changes"));
+      q.send_rx(q.frame(
+                q.spec(
+                    q.stacks[(i*9+4)%q.stacks.size()], MSG_DELAY_REQ, 16'(100 + i), PEER_PORT
+                ),
+                "Delay_Req open before the changes"
+                ));
+    end
+    q.env.wait_quiet();
+
+    // A back-to-back stream, with a role change after every twelve frames out
+    base = q.env.txo_ends;
+    for (int i = 0; i < STREAM; i++) begin
+      logic [15:0] seq = 16'(200 + i);
+      gq_frame_spec s;
+      if (i % 3 == 2) begin
+        s = q.spec(q.stacks[(i*5)%q.stacks.size()], MSG_DELAY_REQ, seq, OWN_PORT);
+        q.send_tx(q.frame(s, "Delay_Req in the stream"));
+      end else begin
+        s = q.spec(q.stacks[(i*5)%q.stacks.size()], MSG_SYNC, seq, OWN_PORT);
+        syncs[seq] = s;
+        q.send_tx(q.frame(s, "Sync in the stream"));
+      end
+    end
+    foreach (roles[k]) begin
+      while (q.env.txo_ends < base + 12 * (k + 1) - 6) q.env.wait_cycles(1);
+      gq_report::info($sformatf(
+                      "role %0d from cycle %0d, %0d requests waiting for their read",
+                      roles[k],
+                      q.env.now_cycle() + 1,
+                      q.env.tx_actions.size()
+                      ));
+      q.env.reg_write(REG_CTRL, ctrl_word(roles[k], 1, 1));
+    end
+    q.env.wait_quiet();
+    q.env.check_point("role changes in flight");
+
+    // The Syncs still open complete with their templates
+    foreach (q.env.model.store[i]) begin
+      gq_entry_model e = q.env.model.store[i];
+      if (e.key.mcls == CLS_SYNC_TX && !e.is_tmpl && syncs.exists(e.key.seq_id)) begin
+        q.send_template(q.fup_for(syncs[e.key.seq_id], 64'(i)), "template after the changes");
+        completed++;
+      end
+    end
+    gq_report::info($sformatf("%0d Syncs left open after the changes get their templates", completed
+                    ));
+    gq_report::check(completed >= 2, "Syncs of the last master phase are still open");
+    q.env.wait_quiet();
+    q.env.reg_write(REG_CTRL, ctrl_word(ROLE_DISABLED, 0, 0));
+    q.env.expect_min[CNT_SYNC_FOLLOW_UP] = completed;
+    q.env.expect_min[CNT_SYNC_TIMEOUT] = 4;
+    q.env.expect_min[CNT_SYNC_TX_TIMESTAMP] = 4;
+    q.env.expect_min[CNT_TIMEOUT_OTHER] = 8;
+    q.env.finish(1);
+  endtask
+
+  // Age-out and flush outcomes within the cycles that the specification gives
+  task automatic t_age_flush_timing(gq_frame_seq q);
+    localparam int unsigned AGE_LIMIT_SET = 3;
+    localparam int unsigned AGE_TICK_SET = 64;
+    localparam int unsigned FLUSHED = 5;
+    int unsigned phases[3] = '{0, 21, 43};
+    gq_stack_t l2 = '{ENCAP_L2, 0, 5};
+    longint last;
+    longint outcome;
+    longint r;
+    int unsigned rises;
+    q.bring_up(ROLE_MASTER, 1, 1, 200, 1000);
+    check_write_timing(q);
+    q.env.reg_write(REG_IRQ_EN, 32'(1 << ST_EVQ_NONEMPTY));
+
+    // Age-out of a Sync timestamp inserted into an idle store
+    foreach (phases[k]) begin
+      longint  presented;
+      longint  lo;
+      longint  hi;
+      gq_frame f = q.frame(q.spec(l2, MSG_SYNC, 16'(300 + k), OWN_PORT), "Sync left to age out");
+      q.env.set_age(8'(AGE_LIMIT_SET), AGE_TICK_SET);
+      q.env.wait_cycles(phases[k]);
+      rises = q.env.irq_rises;
+      tx_last_beat(q, f, last);
+      presented = last + CAPTURE_LAT + 1;
+      lo = presented + (AGE_LIMIT_SET - 1) * AGE_TICK_SET + 16;
+      hi = presented + AGE_LIMIT_SET * AGE_TICK_SET + 15;
+      first_outcome(q, rises, 2 * AGE_LIMIT_SET * AGE_TICK_SET + 200, outcome);
+      gq_report::info($sformatf(
+                      "age-out %0d cycles after the insert was presented, bounds %0d to %0d",
+                      outcome - presented,
+                      lo - presented,
+                      hi - presented
+                      ));
+      gq_report::check(outcome >= lo && outcome <= hi, $sformatf(
+                       "age-out outcome in cycle %0d, within %0d to %0d", outcome, lo, hi));
+      q.env.wait_quiet(4000, 1);
+      q.env.check_point("age-out bound");
+    end
+
+    // Five flushable entries leave in cycles r + 9 to r + 13
+    q.env.set_age(200, 1000);
+    for (int i = 0; i < 2; i++) begin
+      q.send_tx(q.frame(q.spec(q.stacks[i*11], MSG_SYNC, 16'(400 + i), OWN_PORT), "Sync to flush"));
+      q.send_rx(
+          q.frame(
+          q.spec(q.stacks[i*11+3], MSG_DELAY_REQ, 16'(400 + i), PEER_PORT), "Delay_Req to flush"));
+    end
+    q.send_template(q.fup_for(q.spec(q.stacks[5], MSG_SYNC, 16'd402, OWN_PORT)),
+                    "early template to flush");
+    q.env.wait_quiet();
+    q.env.check_point("entries to flush");
+    hold_drain(q.env);
+    q.env.wait_cycles(4);
+    rises = q.env.irq_rises;
+    r = q.env.now_cycle() + 6;
+    land_write(q.env, REG_CTRL, ctrl_word(ROLE_PASSIVE, 1, 1), r, "role to passive");
+    for (int k = 0; k < 10; k++) begin
+      logic [31:0] held;
+      longint access;
+      longint expect_held;
+      q.env.reg_read(REG_EVQ_STATUS, held);
+      access = q.env.now_cycle();
+      expect_held = access - 2 - (r + 9) + 1;
+      if (expect_held < 0) expect_held = 0;
+      if (expect_held > FLUSHED) expect_held = FLUSHED;
+      gq_report::check(longint'(held[6:0]) == expect_held, $sformatf(
+                       "EVQ_STATUS %0d in cycle %0d, flush outcomes in cycles %0d to %0d give %0d",
+                       held[6:0],
+                       access,
+                       r + 9,
+                       r + 8 + FLUSHED,
+                       expect_held
+                       ));
+    end
+    gq_report::check(q.env.irq_rises == rises + 1 && q.env.irq_rise_cycle == r + 11, $sformatf(
+                     "irq on evq_nonempty rises in cycle %0d, first flush outcome in %0d",
+                     q.env.irq_rise_cycle,
+                     r + 9
+                     ));
+    q.env.wait_quiet();
+    q.env.check_point("flush of five entries");
+
+    // An entry allocated by an insert issued after the change is flushed from i + 13 on
+    begin
+      gq_frame f = q.frame(q.spec(l2, MSG_SYNC, 16'd410, OWN_PORT), "Sync inserted at the change");
+      longint  issued;
+      q.env.reg_write(REG_CTRL, ctrl_word(ROLE_MASTER, 1, 1));
+      q.env.wait_quiet();
+      hold_drain(q.env);
+      rises = q.env.irq_rises;
+      tx_last_beat(q, f, last);
+      r = last + CAPTURE_LAT + 1;
+      issued = last + CAPTURE_LAT + 2;
+      land_write(q.env, REG_CTRL, ctrl_word(ROLE_PASSIVE, 1, 1), r,
+                 "role to passive after the read");
+      first_outcome(q, rises, 200, outcome);
+      gq_report::info(
+          $sformatf("flush of an entry allocated after the change: outcome r + %0d", outcome - r));
+      gq_report::check(outcome >= issued + 13, $sformatf(
+                       "flush outcome in cycle %0d, no earlier than %0d", outcome, issued + 13));
+      q.env.wait_quiet();
+      q.env.check_point("flush after the change");
+    end
+
+    // A flush that finds its entry freed by a fill and taken by a Delay_Req insert
+    begin
+      gq_frame_spec sync = q.spec(l2, MSG_SYNC, 16'd420, OWN_PORT);
+      gq_frame_spec other = q.spec(l2, MSG_SYNC, 16'd421, OWN_PORT);
+      gq_frame_spec dreq = q.spec(l2, MSG_DELAY_REQ, 16'd422, OWN_PORT);
+      gq_frame_spec dresp;
+      q.env.reg_write(REG_CTRL, ctrl_word(ROLE_MASTER, 1, 1));
+      q.send_template(q.fup_for(sync, 64'd3), "template filled at the change");
+      q.send_template(q.fup_for(other, 64'd4), "template flushed at the change");
+      q.env.wait_quiet();
+      q.env.check_point("templates before the change");
+      hold_drain(q.env);
+      rises = q.env.irq_rises;
+      tx_last_beat(q, q.frame(sync, "Sync filling its template at the change"), last, q.frame(
+                   dreq, "Delay_Req right behind the Sync"));
+      r = last + CAPTURE_LAT + 1;
+      land_write(q.env, REG_CTRL, ctrl_word(ROLE_SLAVE, 1, 1), r, "role to slave after the read");
+      first_outcome(q, rises, 200, outcome);
+      gq_report::info($sformatf("first flush outcome at r + %0d", outcome - r));
+      gq_report::check(outcome >= r + 9 && outcome <= r + 9 + 3 + 4, $sformatf(
+                       "first flush outcome in cycle %0d, within %0d to %0d", outcome, r + 9, r + 16
+                       ));
+      q.env.wait_quiet();
+      q.env.check_point("flush of a reused entry");
+
+      // The Delay_Req entry survived the flush and answers its Delay_Resp
+      dresp = q.dresp_for(dreq);
+      dresp.src_port = PARENT_PORT;
+      q.send_rx(q.frame(dresp, "Delay_Resp for the Delay_Req entry"));
+      q.env.wait_quiet();
+    end
+    q.env.reg_write(REG_IRQ_EN, 32'd0);
+    q.env.reg_write(REG_CTRL, ctrl_word(ROLE_DISABLED, 0, 0));
+    q.env.drain_on = 1;
+    q.env.expect_min[CNT_SYNC_TIMEOUT] = 6;
+    q.env.expect_min[CNT_TIMEOUT_OTHER] = 2;
+    q.env.expect_min[CNT_ORPHAN_TEMPLATE] = 2;
+    q.env.expect_min[CNT_SYNC_FOLLOW_UP] = 1;
+    q.env.expect_min[CNT_MATCH_DELAY_TX] = 1;
+    q.env.finish(1);
+  endtask
+
+  // A template arrives while the buffer is full and a filled frame frees a slot
+  task automatic t_slot_race(gq_frame_seq q);
+    localparam int unsigned ROUNDS = 14;
+    gq_stack_t l2 = '{ENCAP_L2, 0, 5};
+    gq_frame_spec held[TEMPLATE_SLOTS];
+    int unsigned drops = 0;
+    int unsigned taken = 0;
+    q.bring_up(ROLE_MASTER, 0, 1, 200, 1000);
+
+    // Fill every slot with a template of eight beats
+    foreach (held[i]) begin
+      gq_frame_spec t;
+      held[i] = q.spec(q.stacks[(i*7)%q.stacks.size()], MSG_SYNC, 16'(500 + i), OWN_PORT);
+      t = q.fup_for(held[i], 64'(i));
+      t.pad_to = 250;
+      q.send_template(t, "template holding a slot");
+    end
+    q.env.wait_quiet();
+    q.env.check_point("buffer full");
+    gq_report::check(q.env.model.slots_used == TEMPLATE_SLOTS, "the model holds every slot");
+
+    for (int k = 0; k < ROUNDS; k++) begin
+      int slot = (k * 5) % TEMPLATE_SLOTS;
+      gq_frame_spec next = q.spec(l2, MSG_SYNC, 16'(600 + k), OWN_PORT);
+      gq_frame_spec t = q.fup_for(next, 64'(100 + k));
+      gq_frame sync = q.frame(held[slot], "Sync freeing a slot");
+      gq_frame tmpl;
+      longint last;
+      logic [31:0] count;
+      t.pad_to = 250;
+      tmpl = q.frame(t, $sformatf("template meeting the free, round %0d", k));
+      tmpl.tmpl = 1;
+      gq_report::check(
+          q.env.model.slot_owner[slot] != null &&
+                           q.env.model.slot_owner[slot].key.seq_id == held[slot].seq,
+          $sformatf("the model holds seq %0d in slot %0d", held[slot].seq, slot));
+
+      // Start the template 5 to 31 cycles after the Sync's last beat leaves
+      tx_last_beat(q, sync, last);
+      wait_for_cycle(q.env, last + 5 + 2 * k);
+      q.env.model.hold_next_template = 1;
+      q.send_tx(tmpl);
+      q.env.wait_quiet();
+
+      // Both outcomes are legal here, so take the one seen and check everything else
+      q.env.reg_read(12'(REG_COUNTER0 + 4 * CNT_TEMPLATE_DROP), count);
+      gq_report::check(q.env.model.held_frame != null, "the racing template reached the model");
+      if (q.env.model.held_frame == null) continue;
+      if (longint'(count) == q.env.model.counters[CNT_TEMPLATE_DROP] + 1) begin
+        // a later template cannot find the slot held again once an earlier one took it
+        gq_report::check(taken == 0, $sformatf(
+                         "round %0d: template dropped after an earlier round took the slot", k));
+        drops++;
+        gq_report::info(
+            $sformatf(
+            "round %0d: template at %0d cycles is dropped", k, q.env.txi_start_cycle - last));
+        q.env.model.settle_held(1, 0);
+        q.env.check_point("template dropped");
+        q.send_tx(tmpl);
+        q.env.wait_quiet();
+      end else begin
+        taken++;
+        gq_report::info($sformatf(
+                        "round %0d: template at %0d cycles takes slot %0d",
+                        k,
+                        q.env.txi_start_cycle - last,
+                        slot
+                        ));
+        q.env.model.settle_held(0, slot);
+      end
+      held[slot] = next;
+      q.env.check_point("slot reused");
+    end
+    gq_report::info($sformatf("%0d racing templates dropped, %0d took the freed slot", drops, taken
+                    ));
+    gq_report::check(drops > 0 && taken > 0, "the sweep crosses the cycle in which the slot frees");
+
+    // Every held template still fills with its own bytes
+    foreach (held[i]) q.send_tx(q.frame(held[i], "Sync for a held template"));
+    q.env.wait_quiet();
+    q.env.expect_min[CNT_SYNC_FOLLOW_UP] = ROUNDS + TEMPLATE_SLOTS;
+    q.env.finish(1);
+  endtask
+
+  // One-beat frame of `length` bytes cut from a frame of the given stack and type
+  function automatic gq_frame one_beat(gq_frame_seq q, gq_stack_t st, bit other_type,
+                                       logic [3:0] msg, logic [15:0] seq, int unsigned length,
+                                       bit inner_first);
+    gq_frame_spec s = q.spec(st, msg, seq, OWN_PORT);
+    gq_frame f;
+    s.tpid = inner_first ? '{ETH_VLAN_C, ETH_VLAN_S} : '{ETH_VLAN_S, ETH_VLAN_C};
+    if (other_type) begin
+      s.non_ptp = 1;
+      s.encap = ENCAP_NONE;
+      s.ethertype = 16'h88B5;
+    end
+    s.pad_to = 0;
+    s.truncate_to = length;
+    f = q.frame(s, $sformatf("one-beat frame of %0d bytes, %0d tags", length, st.vlans));
+    gq_report::check(f.beats() == 1, $sformatf("%s is one beat", f.name));
+
+    // keep first beats 84 byte times apart, as the MAC does
+    f.gap.push_back(4);
+    return f;
+  endfunction
+
+  // One-beat frames below the Ethernet minimum, mixed with normal traffic on both paths
+  task automatic t_one_beat(gq_frame_seq q);
+    int unsigned lengths[] = '{1, 2, 12, 13, 14, 15, 16, 17, 18, 20, 21, 22, 24, 31, 32};
+    logic [3:0] types[] = '{MSG_SYNC, MSG_DELAY_REQ, MSG_FOLLOW_UP, MSG_DELAY_RESP, MSG_ANNOUNCE};
+    gq_stack_t shapes[] = '{
+        '{ENCAP_L2, 0, 5},
+        '{ENCAP_L2, 1, 5},
+        '{ENCAP_L2, 2, 5},
+        '{ENCAP_UDP4, 0, 5},
+        '{ENCAP_UDP6, 1, 5}
+    };
+    int unsigned short_frames = 0;
+    int unsigned seq = 700;
+    q.env.rx_ready_pct = 85;
+    q.env.tx_ready_pct = 85;
+    q.bring_up(ROLE_MASTER, 0, 1, 200, 1000);
+
+    // Every length and header shape on both paths, a normal frame after every fourth
+    for (int path = 0; path < 2; path++) begin
+      foreach (lengths[i]) begin
+        foreach (shapes[k]) begin
+          gq_frame f = one_beat(
+              q, shapes[k], 0, types[(i+k)%types.size()], 16'(seq++), lengths[i], (i + k) % 2
+          );
+          f.ts_req = path == 1 && (i + k) % 3 == 0;
+          if (path == 1) q.send_tx(f);
+          else q.send_rx(f);
+          short_frames++;
+          if ((i * shapes.size() + k) % 4 == 3) begin
+            gq_frame_spec s = q.spec(
+                q.stacks[urange(
+                    0, q.stacks.size()-1
+                )],
+                path == 1 ? MSG_SYNC : MSG_DELAY_REQ,
+                16'(
+                seq++
+                ),
+                path == 1 ? OWN_PORT : PEER_PORT
+            );
+            gq_frame f2 = q.frame(
+                s, path == 1 ? "Sync between one-beat frames" : "Delay_Req between one-beat frames"
+            );
+            f2.gap.push_back(4);
+            if (path == 1) q.send_tx(f2);
+            else q.send_rx(f2);
+          end
+        end
+      end
+      q.env.wait_quiet();
+      q.env.check_point(path == 1 ? "one-beat frames on tx_in" : "one-beat frames on rx_in");
+    end
+
+    // A random mix on both paths at once, other EtherTypes included
+    for (int i = 0; i < 80; i++) begin
+      bit on_tx = i % 2;
+      int unsigned pick = urange(0, 9);
+      gq_frame f;
+      if (pick < 6) begin
+        f = one_beat(
+            q,
+            shapes[urange(
+                0, shapes.size()-1
+            )],
+            pick == 5,
+            types[urange(
+                0, types.size()-1
+            )],
+            16'(
+            seq++
+            ),
+            lengths[urange(
+                0, lengths.size()-1
+            )],
+            chance(
+                50)
+        );
+        f.ts_req = on_tx && chance(30);
+        short_frames++;
+      end else if (pick < 8) begin
+        gq_frame_spec s = q.spec(
+            q.stacks[urange(
+                0, q.stacks.size()-1
+            )],
+            on_tx ? MSG_SYNC : MSG_DELAY_REQ,
+            16'(
+            seq++
+            ),
+            on_tx ? OWN_PORT : PEER_PORT
+        );
+        f = q.frame(s, on_tx ? "Sync among one-beat frames" : "Delay_Req among one-beat frames");
+      end else begin
+        f = q.non_ptp(urange(60, 300), "non-PTP among one-beat frames");
+      end
+      if (f.gap.size() == 0) f.gap.push_back(4);
+      if (on_tx) q.send_tx(f);
+      else q.send_rx(f);
+    end
+    q.env.wait_quiet();
+    q.env.check_point("one-beat frames on both paths");
+    gq_report::info($sformatf("%0d one-beat frames sent", short_frames));
+    q.env.set_ctrl(ROLE_DISABLED, 0, 0);
+    q.env.expect_min[CNT_RX_MALFORMED]  = 20;
+    q.env.expect_min[CNT_TX_MALFORMED]  = 20;
+    q.env.expect_min[CNT_TX_TIMESTAMPS] = 10;
+    q.env.finish(1);
+  endtask
+
+  task automatic run(
+      string test, virtual gq_apb_vif apb, virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
+      virtual gq_axis_vif #(.USER_W(RX_OUT_USER_W)) rx_out,
+      virtual gq_axis_vif #(.USER_W(TX_IN_USER_W)) tx_in,
+      virtual gq_axis_vif #(.USER_W(TX_OUT_USER_W)) tx_out, virtual gq_port_vif port);
+    gq_frame_env env;
+    gq_frame_seq q;
+    int unsigned seed = 1;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    env = new(test, apb, rx_in, rx_out, tx_in, tx_out, port);
+    q   = new(env);
+    gq_report::info($sformatf("frame test %s, seed %0d", test, seed));
+    env.start();
+    env.watchdog(300000);
+    case (test)
+      "frm_capture_read": t_capture_read(q, 0);
+      "frm_capture_read_rx": t_capture_read(q, 1);
+      "frm_role_inflight": t_role_inflight(q);
+      "frm_age_flush_timing": t_age_flush_timing(q);
+      "frm_slot_race": t_slot_race(q);
+      "frm_one_beat": t_one_beat(q);
+      default: begin
+        gq_report::error({"unknown test ", test});
+        gq_report::finish(test);
+      end
+    endcase
+  endtask
+
+endpackage
