@@ -186,6 +186,17 @@ route whole is laid out at a reduced size by setting `GQ_PARAMS_<unit>` in
 `syn/config.mk` (for example `ENTRIES 16` for the match store). Each layout
 uses up to four cores, set by `GQ_MAX_CORES`.
 
+Placement keeps one free site on each side of every cell
+(`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and `CELL_PAD_IN_SITES_DETAIL_PLACEMENT`).
+The router works out pin access twice, before global routing and again before
+detailed routing, and for every two abutting cells it checks each pair of
+their access patterns against the M1-M2 rail vias around them. On the gq_tod
+database after clock tree synthesis, one pin access took 869 s with two
+threads while cells abutted, and 18 s once the same placement was legalized
+with the padding, at 2 % more wire length. The layouts in the table below
+were made before the padding was set, and no full layout has been run with
+it yet.
+
 | Unit | Size | Cells | Area | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Run time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gq_fup | full | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
