@@ -62,11 +62,10 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.55
 
-# Keep one free site on each side of every cell. The router's pin access checks
-# every pair of abutting cells for each pair of their access patterns, inside a
-# window full of the M1-M2 rail vias, which took 20 minutes on gq_tod before
-# global routing and again before detailed routing. Without abutment it takes
-# under a minute.
+# Keep one free site on each side of every cell. The router's pin access runs
+# a rule check on every pair of abutting cells for each pair of their access
+# patterns, which took 20 minutes on gq_tod before global routing and again
+# before detailed routing. Without abutment it takes under a minute.
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 

@@ -189,13 +189,15 @@ uses up to four cores, set by `GQ_MAX_CORES`.
 Placement keeps one free site on each side of every cell
 (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and `CELL_PAD_IN_SITES_DETAIL_PLACEMENT`).
 The router works out pin access twice, before global routing and again before
-detailed routing, and for every two abutting cells it checks each pair of
-their access patterns against the M1-M2 rail vias around them. On the gq_tod
-database after clock tree synthesis, one pin access took 869 s with two
-threads while cells abutted, and 18 s once the same placement was legalized
-with the padding, at 2 % more wire length. The layouts in the table below
-were made before the padding was set, and no full layout has been run with
-it yet.
+detailed routing, and for every two abutting cells it runs a rule check on
+each pair of their access patterns. On the gq_tod database after clock tree
+synthesis, one pin access took 869 s with two threads while cells abutted, and
+18 s once the same placement was legalized with the padding, at 2 % more wire
+length. With the padding and two threads, the global routing step of gq_rx
+took 4 minutes and its pin access 29 s, against 14 minutes and 706 s with four
+threads in an earlier run with abutting cells. Its global route was 5 % longer
+and had no overflow. The layouts in the table below were made before
+the padding was set, and no layout has been routed in detail with it yet.
 
 | Unit | Size | Cells | Area | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Run time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
