@@ -190,14 +190,20 @@ Placement keeps one free site on each side of every cell
 (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and `CELL_PAD_IN_SITES_DETAIL_PLACEMENT`).
 The router works out pin access twice, before global routing and again before
 detailed routing, and for every two abutting cells it runs a rule check on
-each pair of their access patterns. On the gq_tod database after clock tree
-synthesis, one pin access took 869 s with two threads while cells abutted, and
-18 s once the same placement was legalized with the padding, at 2 % more wire
-length. With the padding and two threads, the global routing step of gq_rx
-took 4 minutes and its pin access 29 s, against 14 minutes and 706 s with four
-threads in an earlier run with abutting cells. Its global route was 5 % longer
-and had no overflow. The layouts in the table below were made before
-the padding was set, and no layout has been routed in detail with it yet.
+each pair of their access patterns. With abutting cells this took most of the
+global routing step. The table gives that step before the padding (from the
+full layouts, four threads) and with it (two threads). The gq_tod figures with
+padding come from the database of the earlier layout after clock tree
+synthesis, legalized again with the padding. No layout has been routed in
+detail with the padding yet, and the layouts in the next table were made
+without it.
+
+| Unit | Padding | Pin access | Global routing step | Global route length | Setup WNS after global routing |
+| --- | --- | --- | --- | --- | --- |
+| gq_tod | none | 1,201 s | 1,399 s | 99,007 um | 145 ps |
+| gq_tod | 1 site | 29 s | 217 s | 101,557 um | 147 ps |
+| gq_rx | none | 706 s | 859 s | 165,487 um | 335 ps |
+| gq_rx | 1 site | 29 s | 242 s | 173,148 um | 361 ps |
 
 | Unit | Size | Cells | Area | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Run time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
