@@ -186,6 +186,25 @@ route whole is laid out at a reduced size by setting `GQ_PARAMS_<unit>` in
 `syn/config.mk` (for example `ENTRIES 16` for the match store). Each layout
 uses up to four cores, set by `GQ_MAX_CORES`.
 
+Placement keeps one free site on each side of every cell
+(`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and `CELL_PAD_IN_SITES_DETAIL_PLACEMENT`).
+The router works out pin access twice, before global routing and again before
+detailed routing, and for every two abutting cells it runs a rule check on
+each pair of their access patterns. With abutting cells this took most of the
+global routing step. The table gives that step before the padding (from the
+full layouts, four threads) and with it (two threads). The gq_tod figures with
+padding come from the database of the earlier layout after clock tree
+synthesis, legalized again with the padding. No layout has been routed in
+detail with the padding yet, and the layouts in the next table were made
+without it.
+
+| Unit | Padding | Pin access | Global routing step | Global route length | Setup WNS after global routing |
+| --- | --- | --- | --- | --- | --- |
+| gq_tod | none | 1,201 s | 1,399 s | 99,007 um | 145 ps |
+| gq_tod | 1 site | 29 s | 217 s | 101,557 um | 147 ps |
+| gq_rx | none | 706 s | 859 s | 165,487 um | 335 ps |
+| gq_rx | 1 site | 29 s | 242 s | 173,148 um | 361 ps |
+
 | Unit | Size | Cells | Area | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Run time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gq_fup | full | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
