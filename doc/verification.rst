@@ -172,8 +172,8 @@ checks. *Not checked* marks an item that no test checks.
    * - Nanosecond rollover at 10^9 during a phase step (corner case)
      - ``tod_step_rollover``
    * - Software and servo commands in the same cycle
-     - not checked (``tod_cmd_priority`` checks software commands under
-       ``servo_en`` with no servo command pending)
+     - ``lock_cmd_meet`` (``tod_cmd_priority`` for software commands under
+       ``servo_en`` alone)
    * - Epoch of every set-time and step, set-time epoch of an invalid
        instance
      - every time test (new-epoch check), ``sys_set_time_epoch``
@@ -257,10 +257,11 @@ checks. *Not checked* marks an item that no test checks.
      - every frame test
    * - Servo measurement path, filter and readback ``SERVO_STATE0`` to 5, 14
        and 15
-     - ``lock_*`` (against the float model after every interval),
+     - ``lock_*`` (against the float and exact models after every interval),
        ``sys_set_time_epoch`` (14 and 15)
    * - ``SERVO_STATE6`` to 13 (innovation and covariance)
-     - unit only (``servo_*``)
+     - ``lock_*`` (after every interval), ``lock_reject_limit``,
+       ``lock_params`` and ``lock_cmd_meet`` (after every Sync update)
    * - Servo step when the offset crosses the slew threshold (corner case)
      - ``lock_threshold_step``, ``lock_threshold_slew``
        (``servo_step_threshold`` at the exact boundary in the unit bench)
@@ -273,13 +274,13 @@ checks. *Not checked* marks an item that no test checks.
      - ``lock_outlier``, ``lock_threshold_slew``, ``lock_*`` (against the
        float model)
    * - ``REJECT_LIMIT`` restart of the filter
-     - unit only (``servo_lockout``)
+     - ``lock_reject_limit`` (``servo_lockout`` in the unit bench)
    * - Servo queue drop and ``CNT_SERVO_MEAS_DROP``, step timeout, inactive
        servo
-     - unit only (``servo_queue_overflow``, ``servo_epoch``,
-       ``servo_inactive``)
+     - ``lock_queue_drop``, ``lock_step_timeout``, ``lock_inactive``
    * - Servo parameters other than ``STEP_THRESHOLD``
-     - unit only (reset values in ``reg_reset``)
+     - ``lock_params``, ``lock_reject_limit`` (reset values in
+       ``reg_reset``)
    * - Servo within 0.1 ns and 0.01 ppb of the float model over 4,096
        updates
      - unit only (``servo_*``); ``lock_*`` compare 192 updates
@@ -316,6 +317,59 @@ the acquisition decides on either side of it. ``lock_outlier`` moves one
 Follow_Up by 250 ns after lock. Every lock test compares the servo's step and
 outlier records, its counters and its sticky bits with the float model.
 
+Every lock test also compares ``SERVO_STATE6`` to 13 with the float model and
+all sixteen readback registers with the exact integer model
+(``gq_servo_xmodel``), which follows the arithmetic of the specification bit
+for bit. The innovation must be within 0.1 ns of the float model. The
+specification bounds the float model's covariances only by the rounding inside
+the filter, so the test allows 1e-6 of their size (of sqrt(P11 x P22) for
+P12) and 16 units of the last place. The tests in
+``dv/tb/gq_servo_top_tests.sv`` place the Delay_Req 3 us into each interval,
+so that the readback is compared after every Sync update, and they check
+every bus word against the servo's commands while the instance drives. The
+time port takes the increment, slew and step that the
+exact model gives for each Sync, expects them on the first bus word that
+differs from a bus without them, no later than ``SERVO_UPDATE_MAX`` cycles
+after the measurement could start, and applies the priority of the
+specification when a software command acts on the same word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - ``lock_cmd_meet``
+     - A ``TIME_CMD`` write of step, slew and increment, and then two
+       set-times, each timed so that it acts on the same bus word as a servo
+       slew, a servo step and a servo slew. The servo takes some cycles more
+       or less from one sample to the next, so a case is tried on later Syncs
+       until the words meet, and the test fails unless each case met once.
+       ``STEP_THRESHOLD`` is 0 for the Syncs of the step case, so that a
+       tracking sample steps and its increment shows on the bus.
+   * - ``lock_reject_limit``
+     - ``REJECT_LIMIT`` 3 and three Follow_Ups 250 ns off in a row after
+       lock. The third rejected sample restarts the filter, and the next one
+       anchors it again.
+   * - ``lock_params``
+     - Every servo parameter but ``STEP_THRESHOLD`` away from its reset value
+       through the registers, with a 10 us start offset at -60 ppm.
+   * - ``lock_queue_drop``
+     - Seven Syncs and then seven Follow_Ups back to back after lock. The
+       first measurement is still processed when the last one arrives (the
+       test checks this on the bus), so four wait and two are dropped.
+   * - ``lock_step_timeout``
+     - A step while the instance does not drive, which never reaches the
+       epoch. ``STEP_THRESHOLD`` is 0 for that Sync, so that a tracking
+       sample with INIT set steps. ``SERVO_STATE14`` is read back to back to
+       find the command and the end of the 1,024-cycle wait, and a Sync that
+       arrived in the wait must anchor the filter after it.
+   * - ``lock_inactive``
+     - ``servo_en`` clear, then the passive role with ``servo_en`` set, with a
+       Delay exchange and a Sync in each, and then a role change in the middle
+       of an anchoring sample. No command, count or readback may appear, and
+       the servo starts again from its reset state.
+
 Each new test was run against a copy of the testbench or the RTL with one
 fault, and fails on it:
 
@@ -346,6 +400,33 @@ fault, and fails on it:
        the Delay_Resp of the same sequenceId 250 ns early
      - fails with 13 errors (readback differs from Sync 80 on, and the
        outlier record names another Sync)
+   * - ``lock_cmd_meet``
+     - the time port lets a servo step act when a set-time acts on the same
+       word (one line of ``gq_time_env.sv``)
+     - fails with 2 errors (the set-time word is taken for the step's, and
+       the set-time misses its word)
+   * - ``lock_reject_limit``
+     - the float and exact models restart the filter one rejected sample
+       after ``REJECT_LIMIT``
+     - fails with 114,795 errors (readback INIT differs at Sync 32, and the
+       bus words of every later command differ)
+   * - ``lock_reject_limit`` (``SERVO_STATE6`` to 13)
+     - the float model updates P12 with twice the gain
+     - fails with 169 errors (P12 readback differs from Sync 2 on)
+   * - ``lock_params``
+     - the float and exact models keep ``R`` at its reset value
+     - fails with 491,949 errors (readback differs from Sync 2 on)
+   * - ``lock_queue_drop``
+     - the bench expects a queue of five measurements
+     - fails with 8 errors (the commands that the models expect from the
+       dropped measurement never reach the bus, and the readback differs)
+   * - ``lock_step_timeout``
+     - the float and exact models keep INIT at a step timeout
+     - fails with 6 errors (the readback shows the held Sync anchoring
+       the filter, the models gate it)
+   * - ``lock_inactive``
+     - the models keep their state while the servo is inactive
+     - fails with 2,836 errors (the bus words of the restarted servo differ)
 
 Coverage
 --------

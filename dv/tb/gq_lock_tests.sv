@@ -956,9 +956,24 @@ package gq_lock_tests;
     gq_event_t servo_seen[$];
     gq_event_t servo_want[$];
 
-    // One Follow_Up whose preciseOriginTimestamp is moved, so that the gate rejects its Sync
+    // Follow_Ups whose preciseOriginTimestamp is moved, so that the gate rejects their Syncs
     int unsigned glitch_seq = 0;
+    int unsigned glitch_count = 1;
     real glitch_ns = 0.0;
+
+    // Servo parameters written over their reset values, by register index
+    logic [31:0] param_set[int unsigned];
+
+    // Delay_Req at a fixed point of each interval when not negative, and the answer's wait
+    real dreq_fixed = -1.0;
+    real dresp_wait = 500.0;
+
+    // Exact integer servo beside the float model, and the compare of SERVO_STATE6 to 13
+    gq_servo_model_pkg::gq_servo_xmodel xm;
+    int unsigned cov_compares = 0;
+    real nu_diff_peak = 0.0;
+    real cov_rel_peak[3] = '{0.0, 0.0, 0.0};
+    int unsigned model_syncs = 0;
 
     // ingress timestamps of the Syncs against the PHY model
     real t2_peak_locked = 0.0;
@@ -1057,7 +1072,7 @@ package gq_lock_tests;
           fu.kind  = GM_FOLLOW_UP;
           fu.seq   = s.seq;
           fu.stamp = gm.time_at(dep);
-          if (glitch_ns != 0.0 && s.seq == 16'(glitch_seq))
+          if (glitch_ns != 0.0 && s.seq >= 16'(glitch_seq) && s.seq < 16'(glitch_seq + glitch_count))
             fu.stamp = rtime_norm(fu.stamp.sec, fu.stamp.ns + glitch_ns);
           fu.want = dep + 1000.0;
           schedule(fu);
@@ -1077,7 +1092,8 @@ package gq_lock_tests;
         end
         dreq_sent++;
         next_dreq++;
-        dreq_at = first_sync + next_dreq * sync_interval + 500.0 + urand_real() * 18000.0;
+        dreq_at = first_sync + next_dreq * sync_interval +
+            ((dreq_fixed >= 0.0) ? dreq_fixed : 500.0 + urand_real() * 18000.0);
       end
     endfunction
 
@@ -1134,6 +1150,17 @@ package gq_lock_tests;
       last_arrival = cycle;
     endfunction
 
+    // Hook for every measurement that the models take
+    virtual function void on_model(gq_shadow_meas h, gq_meas_t m, logic [3:0] le,
+                                   gq_servo_model_pkg::gq_servo_result_t res,
+                                   gq_servo_model_pkg::gq_servo_result_t resx);
+    endfunction
+
+    // Hook for a measurement that the design never processes
+    virtual function bit model_skips(gq_shadow_meas h);
+      return 0;
+    endfunction
+
     // Run the float model over every measurement that the design has finished
     function void shadow_process(longint upto);
       while (shadow_q.size() > 0 && shadow_q[0].arrival <= upto) begin
@@ -1142,6 +1169,11 @@ package gq_lock_tests;
         gq_meas_t m;
         logic [3:0] le;
         gq_servo_model_pkg::gq_servo_result_t res;
+        gq_servo_model_pkg::gq_servo_result_t resx;
+        if (model_skips(h)) begin
+          void'(shadow_q.pop_front());
+          continue;
+        end
         if (h.kind == MEAS_SYNC) begin
           if (!t2_of.exists(h.seq)) break;
           l = t2_of[h.seq];
@@ -1159,6 +1191,14 @@ package gq_lock_tests;
         le = h.epoch_at_arrival;
         if (fm.expect_step && le == fm.elast) le = fm.elast + 4'd1;
         res = fm.take(m, le);
+        resx = xm.take(m, le);
+        gq_report::check(res.outcome == resx.outcome && res.step == resx.step, $sformatf(
+                         "Sync %0d: float model outcome %s step %0b, exact model %s step %0b",
+                         h.seq, res.outcome.name(), res.step, resx.outcome.name(), resx.step));
+        if (h.kind == MEAS_SYNC && res.outcome inside {gq_servo_model_pkg::RES_ACCEPT,
+                                                       gq_servo_model_pkg::RES_REJECT})
+          model_syncs++;
+        on_model(h, m, le, res, resx);
         model_started = 1;
         case (res.outcome)
           gq_servo_model_pkg::RES_ACCEPT: model_accepts++;
@@ -1247,7 +1287,63 @@ package gq_lock_tests;
       end else begin
         gq_report::check(1'b1, "servo readback matches the float model");
       end
+      compare_filter(k, w);
     endtask
+
+    // Innovation and covariance readback against the float model, and every word against the
+    // exact model. The specification bounds the float model's covariances only by the rounding
+    // inside the filter, so they may differ by 1e-6 of their size (P12 of sqrt(P11 x P22)) and
+    // 16 units of the last place.
+    function void compare_filter(int unsigned k, logic [31:0] w[SERVO_STATES]);
+      longint raw[7];
+      real got[3];
+      real want[3];
+      real lsb[3];
+      real dnu;
+      real slack;
+      string names[3] = '{"P11", "P12", "P22"};
+      bit exact;
+      for (int i = 0; i < 7; i++) raw[i] = {w[2*i+1], w[2*i]};
+      cov_compares++;
+      dnu = real'(raw[3]) / TWO_32 - fm.rb_nu;
+      if (dnu < 0.0) dnu = -dnu;
+      if (dnu > nu_diff_peak) nu_diff_peak = dnu;
+      gq_report::check(dnu < 0.1, $sformatf(
+                       "Sync %0d: SERVO_STATE6/7 innovation %.4f ns, float model %.4f ns",
+                       k, real'(raw[3]) / TWO_32, fm.rb_nu));
+      got[0] = real'(raw[4]) / TWO_32;
+      got[1] = real'(raw[5]) / (TWO_32 * 16777216.0);
+      got[2] = real'(raw[6]) / (TWO_32 * TWO_32 * 16777216.0);
+      want[0] = fm.p11;
+      want[1] = fm.p12;
+      want[2] = fm.p22;
+      lsb[0] = 1.0 / TWO_32;
+      lsb[1] = lsb[0] / 16777216.0;
+      lsb[2] = lsb[1] / TWO_32;
+      for (int i = 0; i < 3; i++) begin
+        real diff = got[i] - want[i];
+        real mag = (want[i] < 0.0) ? -want[i] : want[i];
+        real size = (i == 1) ? $sqrt(((want[0] > 0.0) ? want[0] : 0.0) *
+                                     ((want[2] > 0.0) ? want[2] : 0.0)) : mag;
+        if (diff < 0.0) diff = -diff;
+        slack = 16.0 * lsb[i] + 1.0e-6 * size;
+        if (mag > 0.0 && diff / mag > cov_rel_peak[i]) cov_rel_peak[i] = diff / mag;
+        gq_report::check(diff <= slack, $sformatf(
+                         "Sync %0d: %s readback %.6e, float model %.6e (%.1f units of the last place apart, %.1f allowed)",
+                         k, names[i], got[i], want[i], diff / lsb[i], slack / lsb[i]));
+      end
+
+      // The specification gives the integer arithmetic exactly
+      exact = raw[0] == longint'(xm.rb_theta_plus) && raw[1] == longint'(xm.y) &&
+          raw[2] == xm.d && raw[3] == longint'(xm.rb_nu) && raw[4] == longint'(xm.p11) &&
+          raw[5] == longint'(xm.p12) && raw[6] == longint'(xm.p22) && w[14] == xm.flags() &&
+          w[15] == xm.count;
+      gq_report::check(exact, $sformatf(
+                       "Sync %0d: readback theta+ %h y %h D %h nu %h P11 %h P12 %h P22 %h flags %h count %0d, exact model %h %h %h %h %h %h %h %h %0d",
+                       k, raw[0], raw[1], raw[2], raw[3], raw[4], raw[5], raw[6], w[14], w[15],
+                       64'(xm.rb_theta_plus), 64'(xm.y), xm.d, 64'(xm.rb_nu), 64'(xm.p11),
+                       64'(xm.p12), 64'(xm.p22), xm.flags(), xm.count));
+    endfunction
 
     // The grandmaster stamps each Delay_Req as it arrives and answers it
     virtual function void on_tx_frame(const ref gq_bytes_t data, input bit err, input real on_wire,
@@ -1260,7 +1356,7 @@ package gq_lock_tests;
       s.seq = pm.seq;
       s.requester = pm.src_port;
       s.stamp = gm.time_at(on_wire + path_ns);
-      s.want = on_wire + path_ns + 500.0;
+      s.want = on_wire + path_ns + dresp_wait;
       schedule(s);
     endfunction
 
@@ -1299,6 +1395,7 @@ package gq_lock_tests;
 
       set_identity();
       if (threshold_ns != 0) reg_write(12'(REG_SERVO_PARAM0 + 4 * 4), 32'(threshold_ns));
+      foreach (param_set[i]) reg_write(12'(REG_SERVO_PARAM0 + 4 * i), param_set[i]);
       reg_write(REG_RX_LATENCY, 32'(longint'(rx_latency_true * UNITS_PER_NS)));
       reg_write(REG_TX_LATENCY, 32'(longint'(tx_latency_true * UNITS_PER_NS)));
       set_ctrl(ROLE_SLAVE, 1'b1, 1'b0, 1'b0);
@@ -1317,10 +1414,14 @@ package gq_lock_tests;
         gq_cfg_t cfg = '0;
         cfg.servo_param = SERVO_PARAM_RESET;
         if (threshold_ns != 0) cfg.servo_param[32*4+:32] = 32'(threshold_ns);
+        foreach (param_set[i]) cfg.servo_param[32*i+:32] = param_set[i];
         cfg.slew_shift = 5'd13;
         fm = new();
         fm.prm = gq_servo_model_pkg::param_from_cfg(cfg);
         fm.reset(tod_now.epoch);
+        xm = new();
+        xm.prm = fm.prm;
+        xm.reset(tod_now.epoch);
       end
 
       // Pass the resync and first-frame marks of both paths
@@ -1405,6 +1506,17 @@ package gq_lock_tests;
       gq_report::check(
           state_compares >= syncs / 2, $sformatf(
           "servo readback compared in at least half the intervals (%0d)", state_compares));
+      gq_report::info($sformatf(
+                      "lock: %s SERVO_STATE6 to 13 compared %0d times, peak innovation difference %.4f ns, peak relative covariance difference P11 %.2e P12 %.2e P22 %.2e",
+                      name, cov_compares, nu_diff_peak, cov_rel_peak[0], cov_rel_peak[1],
+                      cov_rel_peak[2]));
+
+      // With the Delay exchange at a fixed point, the readback follows every Sync update
+      if (dreq_fixed >= 0.0)
+        gq_report::check(state_skips == 0 && state_compares == syncs && model_syncs >= syncs - 4,
+                         $sformatf(
+                         "readback compared after every Sync update (%0d compares, %0d skipped, %0d updates)",
+                         state_compares, state_skips, model_syncs));
       read_counter(CNT_SERVO_MEAS_DROP, value);
       gq_report::check(value == 0, $sformatf("no servo measurement dropped (%0d)", value));
       read_counter(CNT_MATCH_SYNC_RX, value);

@@ -65,6 +65,29 @@ package gq_time_env;
     bit     active;
   } gq_slew_read_t;
 
+  // Commands that a servo model expects from one measurement, due on a word in a window
+  typedef struct {
+    int unsigned       seq;
+    longint            earliest;
+    longint            latest;
+    bit                step;
+    gq_offset_t        step_offset;
+    bit                slew;
+    longint signed     slew_offset;
+    bit                incr;
+    logic [INCR_W-1:0] incr_value;
+  } gq_servo_cmd_t;
+
+  // A servo command as it reached the bus, with the software command of the same word
+  typedef struct {
+    int unsigned seq;
+    longint      word;
+    bit          met;
+    logic [4:0]  sw_bits;
+    bit          step_dropped;
+    bit          slew_dropped;
+  } gq_servo_hit_t;
+
 
   // Checks of one instance: local counter, driver words, 1PPS, APB shadow
   class gq_time_port;
@@ -119,6 +142,13 @@ package gq_time_env;
     // Set by a test whose servo takes measurements while this instance drives
     bit                               servo_words;
 
+    // Servo commands from a servo model, and the TIME_CMD bits of each word they can meet
+    bit                               servo_model;
+    gq_servo_cmd_t                    servo_q                    [$];
+    logic               [        4:0] sw_cmd_bits                [longint];
+    gq_servo_hit_t                    servo_hits                 [$];
+    int unsigned                      servo_unseen;
+
     // Drive request and handover timing
     longint                           drive_rise;
     bit                               ho_pending;
@@ -168,6 +198,8 @@ package gq_time_env;
       pps_out_cycles = 0;
       continuity_checks = 0;
       servo_words = 1'b0;
+      servo_model = 1'b0;
+      servo_unseen = 0;
       reset_state();
     endfunction
 
@@ -195,6 +227,8 @@ package gq_time_env;
       freq_q.delete();
       slew_q.delete();
       slew_reads.delete();
+      servo_q.delete();
+      sw_cmd_bits.delete();
       slew_active = 1'b0;
       stop_deadline = -1;
       words_since_load = 0;
@@ -443,11 +477,14 @@ package gq_time_env;
                          ));
 
       if (!driving) start_word(cycle, w, handover_at);
-      else next_word(cycle, w);
+      else begin
+        if (servo_model) servo_detect(cycle, w);
+        next_word(cycle, w);
+      end
 
       // Words of a running servo carry increments and slews that this model does not predict, so
       // only the time, epoch and load rules are checked for them
-      if (servo_words && shadow[A_CTRL][CTRL_SERVO_EN]) begin
+      if (servo_words && !servo_model && shadow[A_CTRL][CTRL_SERVO_EN]) begin
         freq_exp = w.freq;
         slew_active = 1'b0;
         slew_reads.delete();
@@ -459,8 +496,107 @@ package gq_time_env;
       prev_word = w;
     endfunction
 
+    // Slew step of a servo slew offset at the current SLEW_SHIFT
+    function logic [INCR_W-1:0] servo_slew_step(longint signed offset);
+      int unsigned shift;
+      logic [63:0] scaled;
+      shift = shadow[A_SLEW_SHIFT][4:0];
+      if (shift > 24) shift = 24;
+      scaled = 64'(offset) << (24 - shift);
+      return scaled[INCR_W-1:0];
+    endfunction
+
+    // A servo command acts on the first word that differs from the words without it. Software
+    // commands of the same word are already queued, so the spec's priority is applied here: a
+    // set-time drops a servo step and slew, the servo increment always acts.
+    function void servo_detect(longint cycle, gq_tbus_t w);
+      bit sw_load;
+      bit sw_set;
+      logic [INCR_W-1:0] exp_freq;
+      logic [INCR_W-1:0] exp_delta;
+      bit changed;
+      longint oldest;
+      if (sw_cmd_bits.size() > 0 && sw_cmd_bits.first(oldest) && oldest < cycle - 64)
+        sw_cmd_bits.delete(oldest);
+      sw_load = load_q.size() > 0 && load_q[0].word == cycle;
+      sw_set = sw_load && load_q[0].is_set;
+      exp_freq = freq_exp;
+      if (freq_q.size() > 0 && freq_q[0].word == cycle) exp_freq = freq_q[0].value;
+      exp_delta = slew_active ? slew_step : '0;
+      if (slew_q.size() > 0 && slew_q[0].word == cycle) exp_delta = slew_q[0].step;
+      changed = w.freq !== exp_freq || (w.incr - w.freq) !== exp_delta ||
+          (w.load === 1'b1 && !sw_load && w.epoch !== prev_word.epoch);
+      while (servo_q.size() > 0 && servo_q[0].earliest <= cycle) begin
+        gq_servo_cmd_t c = servo_q[0];
+        bit visible;
+        visible = c.step || (c.incr && c.incr_value !== exp_freq) ||
+            (c.slew && servo_slew_step(c.slew_offset) !== exp_delta);
+        if (changed && visible) begin
+          servo_commit(cycle, c, sw_load, sw_set);
+          void'(servo_q.pop_front());
+          return;
+        end
+        if (changed || cycle > c.latest) begin
+          // A command that changes nothing here cannot be placed, and one past its window is lost
+          if (cycle > c.latest && visible) begin
+            servo_unseen++;
+            gq_report::error($sformatf(
+                             "%s c%0d: servo command of measurement %0d never reached the bus (window c%0d to c%0d)",
+                             name, cycle, c.seq, c.earliest, c.latest));
+          end
+          void'(servo_q.pop_front());
+          continue;
+        end
+        return;
+      end
+    endfunction
+
+    function void servo_commit(longint cycle, gq_servo_cmd_t c, bit sw_load, bit sw_set);
+      gq_servo_hit_t hit;
+      hit.seq = c.seq;
+      hit.word = cycle;
+      hit.met = sw_cmd_bits.exists(cycle);
+      hit.sw_bits = hit.met ? sw_cmd_bits[cycle] : '0;
+      hit.step_dropped = c.step && sw_set;
+      hit.slew_dropped = c.slew && sw_load;
+      servo_hits.push_back(hit);
+      if (trace)
+        $display("[trace] %s c%0d: servo command of measurement %0d%s", name, cycle, c.seq,
+                 hit.met ? $sformatf(" meets TIME_CMD %02x", hit.sw_bits) : "");
+      if (c.step && !sw_set) begin
+        gq_load_cmd_t l;
+        l.is_set = 1'b0;
+        l.value = '0;
+        l.offset = c.step_offset;
+        l.base_epoch = prev_word.epoch;
+        l.access = cycle - (TOD_CMD_MAX - 1);
+        l.word = cycle;
+        load_q.push_front(l);
+      end
+      if (c.slew && !sw_load) begin
+        gq_slew_cmd_t l;
+        int unsigned shift;
+        shift = shadow[A_SLEW_SHIFT][4:0];
+        if (shift > 24) shift = 24;
+        l.step = servo_slew_step(c.slew_offset);
+        l.count = 64'd1 << shift;
+        l.offset = c.slew_offset;
+        l.word = cycle;
+        if (slew_q.size() > 0 && slew_q[0].word == cycle) slew_q[0] = l;
+        else slew_q.push_front(l);
+      end
+      if (c.incr) begin
+        gq_freq_cmd_t l;
+        l.value = c.incr_value;
+        l.word  = cycle;
+        if (freq_q.size() > 0 && freq_q[0].word == cycle) freq_q[0] = l;
+        else freq_q.push_front(l);
+      end
+    endfunction
+
     // Commands whose word comes while this instance does not drive
     function void idle_commands(longint cycle);
+      while (servo_q.size() > 0 && servo_q[0].earliest <= cycle) void'(servo_q.pop_front());
       while (load_q.size() > 0 && load_q[0].word <= cycle) begin
         if (load_q[0].is_set && shadow[A_CTRL][CTRL_DRIVE_EN])
           gq_report::error(
@@ -747,6 +883,7 @@ package gq_time_env;
         $display("[trace] %s c%0d: TIME_CMD %02x, driving %0d", name, cycle, data[4:0], driving);
       servo = shadow[A_CTRL][CTRL_SERVO_EN];
       drive_req = shadow[A_CTRL][CTRL_DRIVE_EN];
+      sw_cmd_bits[cycle+TOD_CMD_MAX] = data[4:0];
       set_cmd = data[CMD_SET_TIME];
       step_cmd = data[CMD_STEP] && !set_cmd && !servo;
       slew_cmd = data[CMD_SLEW] && !set_cmd && !data[CMD_STEP] && !servo;
