@@ -12,3 +12,4 @@ dv/tb/gq_frame_scoreboard.sv
 dv/tb/gq_frame_tests.sv
 dv/tb/gq_top_tests.sv
 dv/tb/gq_frame_top_tests.sv
+dv/tb/gq_servo_top_tests.sv
