@@ -1304,7 +1304,7 @@ When a measurement starts, the servo applies these rules in order:
 After a step command the servo starts no measurement until the local epoch
 differs from Elast, so that no timestamp from before the step is used. If
 the epoch has not changed ``SERVO_STEP_WAIT`` = 1024 cycles after the
-command (the instance does not drive, or a set-time took the step's place),
+command (for example when the instance does not drive),
 INIT and EXPECT are cleared and processing resumes.
 
 Delay measurement
