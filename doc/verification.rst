@@ -291,13 +291,21 @@ checks. *Not checked* marks an item that no test checks.
        (``store_full``, ``template_drop``, ``rx_overflow``,
        ``evq_overflow``)
    * - Several increments of one counter in one cycle, read latency
-     - unit only (``regs_unit_counters``)
+     - ``frm_evq_full`` (``CNT_EVQ_DROP``), other counters unit only
+       (``regs_unit_counters``)
    * - Counter wrap at 2^32
-     - not checked
+     - not checked (no register presets or clears a counter, so no
+       top-level test reaches the wrap)
    * - Event queue: order, full-queue drop, pop meeting a record, account
-     - ``tod_evq_full``, ``frm_b2b_sync6``, every frame test
+     - ``frm_evq_order``, ``frm_evq_full``, ``tod_evq_full``,
+       ``frm_b2b_sync6``, every frame test
    * - Event queue source buffers and round robin between sources
-     - unit only (``regs_unit_evq``, formal ``gq_regs_evq``)
+     - ``frm_evq_order``, ``frm_evq_full`` (``regs_unit_evq``, formal
+       ``gq_regs_evq``)
+   * - Event record fields at the positions of the record table, every
+       kind but the servo records
+     - ``frm_event_fields`` (the frame tests compare records through
+       ``gq_event_t``, whose layout it checks)
    * - Template slot freed and taken in the same cycle
      - unit only (formal ``gq_fup``)
 
@@ -315,6 +323,32 @@ filled frame. ``lock_threshold_step`` and ``lock_threshold_slew`` raise
 the acquisition decides on either side of it. ``lock_outlier`` moves one
 Follow_Up by 250 ns after lock. Every lock test compares the servo's step and
 outlier records, its counters and its sticky bits with the float model.
+
+``frm_evq_order`` and ``frm_evq_full`` check the event queue cycle by cycle
+at the top level. The three sources that can be steered from the ports
+present their records in cycles that the specification fixes: the time
+counter 3 cycles after a ``pps_in`` edge, the egress path 5 cycles after the
+last beat of a frame with ``ts_req`` leaves ``tx_out``, and the match store
+from 9 cycles after a role change, one flush record per cycle. A model of the
+source buffers, the round robin, the queue and the pops takes these cycles
+from the sampled ports and predicts every ``EVQ_STATUS``, ``STATUS`` and
+``CNT_EVQ_DROP`` read of the test in its access phase, and then every record
+of the queue in order. The flush records of the store leave in a free order,
+so each one matches any flush record not yet read. ``frm_evq_order`` brings
+all three sources together in one cycle without a drop. ``frm_evq_full``
+fills the queue with 52 records, then flushes 64 store entries against a
+``pps_in`` edge every other cycle and a report every six cycles, so that
+buffer drops and full-queue drops meet in one cycle, and it reads
+``CNT_EVQ_DROP`` every other cycle and pops once while a record moves into
+the full queue. ``frm_event_fields`` compares every record of kinds 1 to 7
+and 10 with the port model at the bit positions of the record table,
+timeouts and reports without valid time included, and checks that
+``gq_event_t`` places its fields there.
+
+``CNT_TEMPLATE_DROP`` is also incremented by two units (the engine and the
+store), but the specification gives no latency from ``tx_in`` to the engine,
+so no top-level test can place both increments in one cycle. The counters
+cannot be preset, so the wrap at 2^32 needs a unit or formal check.
 
 Each new test was run against a copy of the testbench or the RTL with one
 fault, and fails on it:
@@ -346,6 +380,29 @@ fault, and fails on it:
        the Delay_Resp of the same sequenceId 250 ns early
      - fails with 13 errors (readback differs from Sync 80 on, and the
        outlier record names another Sync)
+   * - ``frm_evq_order``
+     - the event queue never moves its round-robin priority past the
+       granted source, so the time counter always goes first (one line of
+       ``gq_regs_evq.sv``)
+     - fails with 16 errors (a 1PPS record ahead of the first flush record,
+       and a flush record dropped); ``frm_evq_full`` fails with 49 errors,
+       ``tod_evq_full`` and ``frm_event_fields`` pass on the same copy
+   * - ``frm_evq_full``
+     - the buffer drops of a cycle with a full-queue drop are not counted
+       (one line of ``gq_regs_evq.sv``)
+     - stopped by ``a_account`` during the burst; ``frm_evq_order``,
+       ``frm_event_fields``, ``tod_evq_full`` and ``frm_b2b_sync6`` pass on
+       the same copy
+   * - ``frm_evq_full``
+     - the queue model counts several drops of one cycle once
+     - fails with 38 errors (every ``CNT_EVQ_DROP`` read after the
+       first cycle with two drops)
+   * - ``frm_event_fields``
+     - ``gq_event_t`` declares ``seq_id`` ahead of ``domain`` (two lines of
+       ``gq_pkg.sv``, so the design and the port model move together)
+     - fails with 23 errors (the layout check and every record with a
+       domain or sequenceId); ``frm_full`` and ``frm_template_order`` pass
+       on the same copy
 
 Coverage
 --------

@@ -92,6 +92,8 @@ module gq_tb_single;
     string test;
     if (!$value$plusargs("TEST=%s", test)) test = "";
     if (gq_top_tests::has(test)) gq_top_tests::run(test, apb, rx_in, rx_out, tx_in, tx_out, port);
+    else if (gq_regs_top_tests::has(test))
+      gq_regs_top_tests::run(test, apb, rx_in, rx_out, tx_in, tx_out, port);
     else if (test.substr(0, 3) == "frm_")
       gq_frame_tests::run(test, apb, rx_in, rx_out, tx_in, tx_out, port);
     else if (test.substr(0, 3) == "acc_" || test.substr(0, 4) == "lock_")

@@ -11,3 +11,4 @@ dv/tb/gq_port_model.sv
 dv/tb/gq_frame_scoreboard.sv
 dv/tb/gq_frame_tests.sv
 dv/tb/gq_top_tests.sv
+dv/tb/gq_regs_top_tests.sv

@@ -1,0 +1,983 @@
+// Event queue and counter tests of the single-port harness
+
+package gq_regs_top_tests;
+  import gq_pkg::*;
+  import gq_tb_pkg::*;
+  import gq_frame_pkg::*;
+  import gq_port_model_pkg::*;
+  import gq_frame_env_pkg::*;
+  import gq_frame_tests::*;
+
+  localparam int unsigned SOURCES = 6;
+  localparam int unsigned SRC_TOD = 0;
+  localparam int unsigned SRC_TX = 2;
+  localparam int unsigned SRC_MATCH = 3;
+  localparam int unsigned SRC_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 64;
+  localparam logic [11:0] A_CNT_EVQ_DROP = 12'h200 + 12'(4 * 40);
+
+  // Cycles from a stimulus to the record that its source presents
+  localparam int unsigned PPS_TO_RECORD = 3;
+  localparam int unsigned TX_LAST_TO_RECORD = 5;
+  localparam int unsigned ROLE_TO_FLUSH = 9;
+  localparam int unsigned COUNTER_READ_LAT = 3;
+
+  function automatic bit has(string test);
+    return test inside {"frm_evq_order", "frm_evq_full", "frm_event_fields"};
+  endfunction
+
+  // Record fields at the bit positions of the record table of the specification
+  typedef struct {
+    int unsigned kind;
+    logic [1:0]  mcls;
+    bit          ts_valid;
+    logic [3:0]  epoch;
+    logic [3:0]  slot;
+    logic [3:0]  msg_type;
+    logic [7:0]  domain;
+    logic [15:0] seq_id;
+    logic [79:0] port_id;
+    logic [47:0] sec;
+    logic [29:0] ns;
+    logic [31:0] frac;
+  } gq_spec_record_t;
+
+  function automatic logic [255:0] encode(gq_spec_record_t r);
+    logic [255:0] v = '0;
+    v[255:252] = 4'(r.kind);
+    v[251:250] = r.mcls;
+    v[249] = r.ts_valid;
+    v[248:245] = r.epoch;
+    v[244:241] = r.slot;
+    v[240:237] = r.msg_type;
+    v[236:229] = r.domain;
+    v[228:213] = r.seq_id;
+    v[212:133] = r.port_id;
+    v[132:85] = r.sec;
+    v[84:55] = r.ns;
+    v[54:23] = r.frac;
+    return v;
+  endfunction
+
+  // Bits of the named field in the record table
+  function automatic logic [255:0] field_mask(string name);
+    logic [255:0] m = '0;
+    case (name)
+      "kind": m[255:252] = '1;
+      "mcls": m[251:250] = '1;
+      "ts_valid": m[249] = 1'b1;
+      "epoch": m[248:245] = '1;
+      "slot": m[244:241] = '1;
+      "msg_type": m[240:237] = '1;
+      "domain": m[236:229] = '1;
+      "seq_id": m[228:213] = '1;
+      "port_id": m[212:133] = '1;
+      "ts": m[132:23] = '1;
+      default: m = '0;
+    endcase
+    return m;
+  endfunction
+
+  // Expected record of the port model, placed by the specification's table
+  function automatic gq_spec_record_t from_model(gq_event_t e);
+    gq_spec_record_t r;
+    r.kind = e.kind;
+    r.mcls = e.mcls;
+    r.ts_valid = e.ts_valid;
+    r.epoch = e.epoch;
+    r.slot = e.slot;
+    r.msg_type = e.msg_type;
+    r.domain = e.domain;
+    r.seq_id = e.seq_id;
+    r.port_id = e.port_id;
+    r.sec = e.ts.sec;
+    r.ns = e.ts.ns;
+    r.frac = e.ts.frac;
+    return r;
+  endfunction
+
+  // The model's field mask moved to the table's positions
+  function automatic logic [255:0] mask_from_model(logic [EVENT_W-1:0] m);
+    logic [255:0] v = '1;
+    v[22:0] = '0;
+    if (m[244:241] == '0) v &= ~field_mask("slot");
+    if (m[132:23] == '0) v &= ~field_mask("ts");
+    return v;
+  endfunction
+
+  function automatic string rec_str(logic [255:0] r);
+    return $sformatf(
+        "kind %0d mcls %0d valid %0d epoch %0d slot %0d type %0d dom %0d seq %0d port %h ts %0d.%09d+%08x rsv %h",
+        r[255:252], r[251:250], r[249], r[248:245], r[244:241], r[240:237], r[236:229],
+        r[228:213], r[212:133], r[132:85], r[84:55], r[54:23], r[22:0]);
+  endfunction
+
+  // One record presented to the queue
+  class gq_evq_item;
+    int unsigned source;
+    longint presented;
+    logic [255:0] want;
+    // records of the match store leave in a free order, so they match any of their set
+    bit from_set;
+    string name;
+  endclass
+
+  typedef struct {
+    longint cycle;
+    logic [11:0] addr;
+    logic [31:0] data;
+  } gq_apb_read_t;
+
+  // Cycle probe and event queue model. Every port is sampled at the falling edge, and the cycle
+  // of a sample is the env cycle count, which the rising edge that opens the cycle set.
+  class gq_evq_probe;
+    gq_frame_env env;
+    longint now = -1;
+    bit pps_high[longint];
+
+    // observations
+    longint pps_edge[$];
+    gq_tod_sample_t pps_tod[$];
+    longint tx_last[$];
+    longint ctrl_access[$];
+    bit pops[longint];
+    gq_apb_read_t reads[$];
+
+    // model results
+    gq_evq_item presented[longint][$];
+    gq_evq_item queue[$];
+    gq_evq_item set_left[$];
+    int unsigned count_at[longint];
+    int unsigned drops_at[longint];
+    longint drops_total = 0;
+    int unsigned multi_present = 0;
+    int unsigned triple_present = 0;
+    int unsigned multi_drop = 0;
+    int unsigned pop_meets_full = 0;
+    int unsigned dropped[SOURCES];
+    int unsigned last_source = SRC_TOD;
+    int unsigned drop_base = 0;
+
+    function new(gq_frame_env env);
+      this.env = env;
+      foreach (dropped[s]) dropped[s] = 0;
+    endfunction
+
+    // Drive pps_in at the falling edge, so that the rising edge that ends the cycle samples it
+    task automatic run();
+      forever begin
+        @(negedge env.port.clk);
+        now = env.cycle;
+        sample();
+        env.port.pps_in = pps_high.exists(now);
+        if (pps_high.exists(now) && !pps_high.exists(now - 1)) begin
+          gq_tod_sample_t t;
+          t.valid = env.port.tod_valid;
+          t.epoch = env.port.tod_epoch;
+          t.sec = env.port.tod_sec;
+          t.ns = env.port.tod_ns;
+          t.frac = env.port.tod_frac;
+          pps_edge.push_back(now);
+          pps_tod.push_back(t);
+          env.model.count(CNT_PPS_IN);
+        end
+      end
+    endtask
+
+    function void sample();
+      if (env.tx_out.tvalid && env.tx_out.tready && env.tx_out.tlast) tx_last.push_back(now);
+      if (env.apb_vif.psel && env.apb_vif.penable && env.apb_vif.pready) begin
+        if (!env.apb_vif.pwrite) begin
+          gq_apb_read_t r;
+          r.cycle = now;
+          r.addr = env.apb_vif.paddr;
+          r.data = env.apb_vif.prdata;
+          reads.push_back(r);
+        end else if (env.apb_vif.paddr == REG_CTRL) begin
+          ctrl_access.push_back(now);
+        end else if (env.apb_vif.paddr == REG_EVQ_POP) begin
+          pops[now] = 1;
+        end
+      end
+    endfunction
+
+    // Wait for the falling edge of cycle c
+    task automatic wait_cycle(longint c);
+      do @(negedge env.port.clk); while (env.cycle < c);
+    endtask
+
+    // pps_in high in cycle c, so its record is presented in cycle c + 3
+    function void pps_pulse(longint c);
+      pps_high[c] = 1;
+    endfunction
+
+    // APB access with its access phase in cycle a; the caller holds the APB lock. An access
+    // that returns leaves the bus at the edge that opens cycle a + 1, so the next one can
+    // start there without a wait.
+    realtime free_at = -1;
+    longint free_cycle = -1;
+
+    task automatic access_at(longint a, bit write, logic [11:0] addr, logic [31:0] wdata,
+                             output logic [31:0] rdata);
+      logic err;
+      if (!($realtime == free_at && free_cycle == a - 1)) begin
+        wait_cycle(a - 2);
+        gq_report::check(env.cycle == a - 2, $sformatf(
+                         "access for cycle %0d asked after cycle %0d", a, env.cycle));
+        @(env.apb_vif.cb);
+      end
+      env.apb.access(write, addr, wdata, write ? 4'hF : 4'h0, rdata, err);
+      free_at = $realtime;
+      free_cycle = a + 1;
+      gq_report::check(!err, $sformatf("access to 0x%03x in cycle %0d answered pslverr", addr, a));
+    endtask
+
+    task automatic read_record(output logic [255:0] rec);
+      logic [31:0] word;
+      for (int i = 0; i < 8; i++) begin
+        env.apb.read(12'(REG_EVQ_DATA0 + 4 * i), word);
+        rec[32*i+:32] = word;
+      end
+    endtask
+
+    function void present(gq_evq_item it);
+      presented[it.presented].push_back(it);
+    endfunction
+
+    // Records of the observed 1PPS edges and last beats, in the specification's cycles
+    function void add_pps_records();
+      foreach (pps_edge[i]) begin
+        gq_evq_item it = new();
+        gq_spec_record_t r = '{default: '0};
+        r.kind = 7;
+        r.ts_valid = pps_tod[i].valid;
+        r.epoch = pps_tod[i].epoch;
+        r.sec = pps_tod[i].sec;
+        r.ns = pps_tod[i].ns;
+        r.frac = pps_tod[i].frac;
+        it.source = SRC_TOD;
+        it.presented = pps_edge[i] + PPS_TO_RECORD;
+        it.want = encode(r);
+        it.name = $sformatf("1PPS edge of cycle %0d", pps_edge[i]);
+        present(it);
+      end
+    endfunction
+
+    // Every tx_out frame that ends from cycle `from` on asked for a timestamp report
+    function void add_tx_records(gq_event_t reports[$], longint from);
+      int unsigned first = 0;
+      while (first < tx_last.size() && tx_last[first] < from) first++;
+      gq_report::check(reports.size() == tx_last.size() - first, $sformatf(
+                       "%0d transmit timestamps in the port model for %0d frames",
+                       reports.size(),
+                       tx_last.size() - first
+                       ));
+      for (int i = first; i < tx_last.size() && i - first < reports.size(); i++) begin
+        gq_evq_item it = new();
+        it.source = SRC_TX;
+        it.presented = tx_last[i] + TX_LAST_TO_RECORD;
+        it.want = encode(from_model(reports[i-first]));
+        it.name = $sformatf("transmit timestamp of the frame ending in cycle %0d", tx_last[i]);
+        present(it);
+      end
+    endfunction
+
+    // Cycles in which each source presents, from cycle r on
+    function void show(longint r);
+      string line = "";
+      for (int src = 0; src < SOURCES; src++) begin
+        string cycles = "";
+        foreach (presented[t]) foreach (presented[t][i])
+          if (presented[t][i].source == src) cycles = {cycles, $sformatf(" %0d", t - r)};
+        if (cycles != "") line = {line, $sformatf(" source %0d at r +%s;", src, cycles)};
+      end
+      gq_report::info({"presented:", line});
+    endfunction
+
+    // Flush records of n entries after the role change of the CTRL write in access phase a
+    function void add_flush_records(longint a, gq_event_t expected[$]);
+      foreach (expected[i]) begin
+        gq_evq_item it = new();
+        it.source = SRC_MATCH;
+        it.presented = a + 1 + ROLE_TO_FLUSH + i;
+        it.from_set = 1;
+        it.want = encode(from_model(expected[i]));
+        it.name = $sformatf("flush record %0d", i);
+        present(it);
+        set_left.push_back(it);
+      end
+    endfunction
+
+    // Step the source buffers, the round robin, the queue and the pops from cycle `from` to `to`
+    function void model_run(longint from, longint to);
+      gq_evq_item held[SOURCES][$];
+      for (longint t = from; t <= to; t++) begin
+        int unsigned start_held[SOURCES];
+        int mover = -1;
+        int unsigned drops = 0;
+        foreach (held[s]) start_held[s] = held[s].size();
+        count_at[t] = queue.size();
+
+        // pop and move of this cycle act together
+        for (int k = 1; k <= SOURCES; k++) begin
+          int unsigned s = (last_source + k) % SOURCES;
+          if (start_held[s] > 0) begin
+            mover = s;
+            break;
+          end
+        end
+        if (pops.exists(t) && queue.size() == QUEUE_DEPTH && mover >= 0) pop_meets_full++;
+        if (pops.exists(t) && queue.size() > 0) void'(queue.pop_front());
+        if (mover >= 0) begin
+          gq_evq_item it = held[mover].pop_front();
+          last_source = mover;
+          if (queue.size() >= QUEUE_DEPTH) begin
+            drops++;
+            dropped[it.source]++;
+          end else begin
+            queue.push_back(it);
+          end
+        end
+
+        // records presented in this cycle enter their buffers
+        if (presented.exists(t)) begin
+          int unsigned sources = 0;
+          bit seen[SOURCES];
+          foreach (presented[t][i]) begin
+            gq_evq_item it = presented[t][i];
+            if (!seen[it.source]) sources++;
+            seen[it.source] = 1;
+            if (start_held[it.source] >= SRC_DEPTH) begin
+              drops++;
+              dropped[it.source]++;
+            end else begin
+              held[it.source].push_back(it);
+            end
+          end
+          if (sources >= 2) multi_present++;
+          if (sources >= 3) triple_present++;
+        end
+        drops_at[t] = drops;
+        drops_total += drops;
+        if (drops >= 2) multi_drop++;
+      end
+      foreach (held[s])
+        gq_report::check(held[s].size() == 0, $sformatf(
+                         "model: source %0d still holds %0d records at cycle %0d", s, held[s].size(), to
+                         ));
+    endfunction
+
+    function int unsigned drops_in(longint c);
+      return drops_at.exists(c) ? drops_at[c] : 0;
+    endfunction
+
+    function longint drops_before(longint c);
+      longint n = 0;
+      foreach (drops_at[t]) if (t <= c) n += drops_at[t];
+      return n;
+    endfunction
+
+    // Compare every read of the window with the model
+    function void check_reads(longint from, longint to, output int unsigned checked,
+                              output int unsigned latency_hits);
+      checked = 0;
+      latency_hits = 0;
+      foreach (reads[i]) begin
+        gq_apb_read_t r = reads[i];
+        if (r.cycle < from || r.cycle > to) continue;
+        if (r.addr == REG_EVQ_STATUS) begin
+          gq_report::check(r.data == 32'(count_at[r.cycle]), $sformatf(
+                           "EVQ_STATUS in cycle %0d reads %0d, model %0d",
+                           r.cycle,
+                           r.data,
+                           count_at[r.cycle]
+                           ));
+          checked++;
+        end else if (r.addr == A_CNT_EVQ_DROP) begin
+          longint want = drop_base + drops_before(r.cycle - COUNTER_READ_LAT);
+          gq_report::check(r.data == 32'(want), $sformatf(
+                           "CNT_EVQ_DROP in cycle %0d reads %0d, model %0d (%0d drops in cycle %0d, %0d in cycle %0d)",
+                           r.cycle,
+                           r.data,
+                           want,
+                           drops_in(r.cycle - 3),
+                           r.cycle - 3,
+                           drops_in(r.cycle - 2),
+                           r.cycle - 2
+                           ));
+          // a read that a latency of 2 or 4 cycles would change
+          if (drops_in(r.cycle - 2) > 0 && drops_in(r.cycle - 3) > 0) latency_hits++;
+          checked++;
+        end else if (r.addr == REG_STATUS) begin
+          bit want = drops_before(r.cycle - 1) > 0;
+          gq_report::check(r.data[ST_EVQ_OVERFLOW] == want, $sformatf(
+                           "STATUS.evq_overflow in cycle %0d reads %0d, model %0d",
+                           r.cycle,
+                           r.data[ST_EVQ_OVERFLOW],
+                           want
+                           ));
+          checked++;
+        end
+      end
+    endfunction
+
+    // Read the queue out record by record against the model queue
+    task automatic read_out(string where, ref gq_event_t seen[$]);
+      logic [31:0] status;
+      env.apb.read(REG_EVQ_STATUS, status);
+      gq_report::check(status[6:0] == queue.size(), $sformatf(
+                       "%s: EVQ_STATUS %0d before the read-out, model %0d",
+                       where,
+                       status[6:0],
+                       queue.size()
+                       ));
+      for (int k = 0; k < queue.size(); k++) begin
+        logic [255:0] rec;
+        gq_evq_item it = queue[k];
+        read_record(rec);
+        env.apb.write(REG_EVQ_POP, 32'h1);
+        if (it.source != SRC_TOD) seen.push_back(rec);
+        if (!it.from_set) begin
+          gq_report::check(rec === it.want, $sformatf(
+                           "%s: record %0d is %s\n   model: %s (%s)",
+                           where,
+                           k,
+                           rec_str(
+                               rec
+                           ),
+                           rec_str(
+                               it.want
+                           ),
+                           it.name
+                           ));
+        end else begin
+          int hit = -1;
+          foreach (set_left[j]) if (set_left[j].want === rec) hit = j;
+          gq_report::check(hit >= 0, $sformatf(
+                           "%s: record %0d is %s, model: a match store record not yet read",
+                           where,
+                           k,
+                           rec_str(
+                               rec
+                           )
+                           ));
+          if (hit >= 0) set_left.delete(hit);
+        end
+      end
+      env.apb.read(REG_EVQ_STATUS, status);
+      gq_report::check(status[6:0] == 0, $sformatf("%s: EVQ_STATUS %0d after the read-out", where,
+                                                   status[6:0]));
+    endtask
+  endclass
+
+  // Bring-up for the queue tests: master with hardware Follow_Up, entries that never age
+  task automatic queue_bring_up(gq_frame_seq q, gq_evq_probe p);
+    logic [31:0] v;
+    q.bring_up(ROLE_MASTER, 0, 1, 255, 600000);
+    q.env.drain_on = 0;
+    while (q.env.drain_busy) q.env.wait_cycles(1);
+    fork
+      p.run();
+    join_none
+    q.env.wait_cycles(4);
+    q.env.reg_read(REG_EVQ_STATUS, v);
+    gq_report::check(v == 0, $sformatf("EVQ_STATUS %0d after bring-up", v));
+    q.env.reg_read(A_CNT_EVQ_DROP, v);
+    p.drop_base = v;
+  endtask
+
+  // Sync entries for a later flush, sent five cycles apart as the MAC rule asks
+  task automatic fill_store(gq_frame_seq q, int unsigned n, int unsigned seq0);
+    for (int i = 0; i < n; i++) begin
+      gq_frame f = q.frame(q.spec('{ENCAP_L2, 0, 5}, MSG_SYNC, 16'(seq0 + i), OWN_PORT),
+                           "Sync held for the flush");
+      f.gap.push_back(4);
+      q.send_tx(f);
+    end
+    q.env.wait_quiet();
+  endtask
+
+  // A lone 1PPS record puts the round robin after the time counter
+  task automatic settle_round_robin(gq_frame_seq q, gq_evq_probe p);
+    logic [31:0] v;
+    logic [255:0] rec;
+    p.pps_pulse(p.now + 4);
+    q.env.wait_cycles(20);
+    q.env.apb_lock.get(1);
+    p.read_record(rec);
+    q.env.apb.write(REG_EVQ_POP, 32'h1);
+    q.env.apb.read(REG_EVQ_STATUS, v);
+    q.env.apb_lock.put(1);
+    gq_report::check(rec[255:252] == 4'd7 && v == 0, $sformatf(
+                     "lone 1PPS record %s, then EVQ_STATUS %0d", rec_str(rec), v));
+    p.pps_edge.delete();
+    p.pps_tod.delete();
+  endtask
+
+  // Transmit timestamp records of the port model, in order, removed from its list
+  function automatic void take_tx_reports(gq_frame_seq q, ref gq_event_t reports[$]);
+    for (int i = 0; i < q.env.model.events.size(); i++) begin
+      if (q.env.model.events[i].ev.kind == EV_TX_TIMESTAMP) begin
+        reports.push_back(q.env.model.events[i].ev);
+        gq_report::check(q.env.model.events[i].mask == q.env.model.mask_all(),
+                         "transmit timestamp fully predicted");
+      end
+    end
+  endfunction
+
+  function automatic void take_flush_records(gq_frame_seq q, ref gq_event_t records[$]);
+    foreach (q.env.model.events[i])
+    if (q.env.model.events[i].ev.kind == EV_TIMEOUT) records.push_back(q.env.model.events[i].ev);
+  endfunction
+
+  // A two-beat LLDP frame, so that every report frame takes the same time to tx_out
+  function automatic gq_frame report_frame(bit ts_req = 1);
+    gq_frame f = new(ts_req ? "frame with a timestamp report" : "frame timing tx_out");
+    gq_frame_spec s = new();
+    s.non_ptp = 1;
+    s.encap = ENCAP_NONE;
+    s.vlans = 0;
+    s.ethertype = 16'h88CC;
+    s.payload_extra = 0;
+    s.pad_to = 60;
+    f.data = s.build();
+    f.ts_req = ts_req;
+    return f;
+  endfunction
+
+  // Measure the cycles from a send at a falling edge to the last beat on tx_out
+  task automatic time_tx(gq_frame_seq q, gq_evq_probe p, output int unsigned latency);
+    longint sent;
+    p.wait_cycle(p.now + 2);
+    sent = q.env.cycle;
+    q.send_tx(report_frame(0));
+    q.env.wait_cycles(40);
+    latency = 0;
+    foreach (p.tx_last[i]) if (p.tx_last[i] >= sent) latency = p.tx_last[i] - sent;
+    gq_report::info($sformatf("a frame sent in cycle %0d ends on tx_out %0d cycles later", sent,
+                              latency));
+    gq_report::check(latency > D_TX, "frame timed on tx_out");
+  endtask
+
+  // Send a report frame so that its record is presented in cycle c
+  task automatic report_at(gq_frame_seq q, gq_evq_probe p, longint c, int unsigned latency);
+    p.wait_cycle(c - TX_LAST_TO_RECORD - latency);
+    q.send_tx(report_frame());
+  endtask
+
+  // Records from three sources in the same and in consecutive cycles, without drops
+  task automatic t_evq_order(gq_frame_seq q);
+    localparam int unsigned FLUSHED = 6;
+    gq_evq_probe p = new(q.env);
+    gq_event_t reports[$];
+    gq_event_t flushed[$];
+    logic [31:0] v;
+    longint r;
+    longint from;
+    int unsigned checked;
+    int unsigned latency_hits;
+    int unsigned latency;
+    queue_bring_up(q, p);
+    fill_store(q, FLUSHED, 100);
+    settle_round_robin(q, p);
+
+    // Role change in cycle r: flush records in r + 9 to r + 14, 1PPS records in r + 9 and
+    // r + 11, transmit timestamps in r + 11 and r + 14
+    time_tx(q, p, latency);
+    q.env.apb_lock.get(1);
+    from = p.now + 8;
+    r = from + latency + 4;
+    fork
+      begin
+        p.pps_pulse(r + ROLE_TO_FLUSH - PPS_TO_RECORD);
+        p.pps_pulse(r + ROLE_TO_FLUSH + 2 - PPS_TO_RECORD);
+        report_at(q, p, r + ROLE_TO_FLUSH + 2, latency);
+        report_at(q, p, r + ROLE_TO_FLUSH + 5, latency);
+      end
+    join_none
+    p.access_at(r - 1, 1'b1, REG_CTRL, 32'(ROLE_DISABLED) | (32'(1) << CTRL_DRIVE_EN) |
+                (32'(1) << CTRL_HW_FUP_EN), v);
+    q.env.mirror(REG_CTRL, 32'(ROLE_DISABLED) | (32'(1) << CTRL_DRIVE_EN) |
+                 (32'(1) << CTRL_HW_FUP_EN));
+
+    // Read the queue length while the records move
+    for (longint a = r + ROLE_TO_FLUSH + 1; a <= r + ROLE_TO_FLUSH + 21; a += 2)
+      p.access_at(a, 1'b0, REG_EVQ_STATUS, 0, v);
+    q.env.apb_lock.put(1);
+    q.env.wait_quiet();
+
+    // Model the window from the observed stimulus
+    take_tx_reports(q, reports);
+    take_flush_records(q, flushed);
+    gq_report::check(flushed.size() == FLUSHED && p.ctrl_access.size() > 0 &&
+                     p.ctrl_access[$] == r - 1, $sformatf(
+                     "%0d flush records expected from the CTRL write of cycle %0d",
+                     flushed.size(),
+                     p.ctrl_access[$]
+                     ));
+    p.add_pps_records();
+    p.add_tx_records(reports, from);
+    p.add_flush_records(r - 1, flushed);
+    p.show(r);
+    p.model_run(from, p.now);
+    gq_report::info($sformatf(
+                    "%0d records, %0d cycles with two sources, %0d with three, %0d drops",
+                    p.queue.size(),
+                    p.multi_present,
+                    p.triple_present,
+                    p.drops_total
+                    ));
+    gq_report::check(p.triple_present == 1 && p.multi_present >= 3 && p.drops_total == 0,
+                     "scenario reached: three sources in one cycle, no drop");
+    p.check_reads(from, p.now, checked, latency_hits);
+    gq_report::check(checked >= 10, $sformatf("%0d reads compared with the model", checked));
+
+    // Read the records in queue order
+    q.env.apb_lock.get(1);
+    p.read_out("order", q.env.ev_seen);
+    q.env.apb_lock.put(1);
+    q.env.drain_on = 1;
+    q.env.expect_min[CNT_SYNC_TIMEOUT] = FLUSHED;
+    q.env.expect_min[CNT_TX_TIMESTAMPS] = 2;
+    q.env.finish();
+  endtask
+
+  // A full queue, source buffers that fill, and several drops counted in one cycle
+  task automatic t_evq_full(gq_frame_seq q);
+    localparam int unsigned PREFILL = 52;
+    localparam int unsigned FLUSHED = STORE_ENTRIES;
+    gq_evq_probe p = new(q.env);
+    gq_event_t reports[$];
+    gq_event_t flushed[$];
+    logic [31:0] v;
+    longint r;
+    longint from;
+    longint pop_at;
+    int unsigned checked;
+    int unsigned latency_hits;
+    int unsigned pps_drops;
+    int unsigned latency;
+    queue_bring_up(q, p);
+    fill_store(q, FLUSHED, 400);
+    settle_round_robin(q, p);
+
+    // 1PPS records fill the queue up to PREFILL, then a flush of the whole store meets a 1PPS
+    // edge every other cycle and a report every six cycles
+    time_tx(q, p, latency);
+    q.env.apb_lock.get(1);
+    from = p.now + 8;
+    for (int i = 0; i < PREFILL; i++) p.pps_pulse(from + 2 * i);
+    r = from + 2 * PREFILL + 8;
+    for (int i = 0; i < 40; i++) p.pps_pulse(r + ROLE_TO_FLUSH - PPS_TO_RECORD + 2 * i);
+    fork
+      for (int i = 0; i < 10; i++) report_at(q, p, r + ROLE_TO_FLUSH + 6 * i, latency);
+    join_none
+    p.access_at(r - 1, 1'b1, REG_CTRL, 32'(ROLE_DISABLED) | (32'(1) << CTRL_DRIVE_EN) |
+                (32'(1) << CTRL_HW_FUP_EN), v);
+    q.env.mirror(REG_CTRL, 32'(ROLE_DISABLED) | (32'(1) << CTRL_DRIVE_EN) |
+                 (32'(1) << CTRL_HW_FUP_EN));
+
+    // Read the drop counter back to back through the burst, with one pop while it is full
+    pop_at = r + ROLE_TO_FLUSH + 41;
+    for (longint a = r + ROLE_TO_FLUSH + 1; a <= r + ROLE_TO_FLUSH + 90; a += 2) begin
+      if (a == pop_at) p.access_at(a, 1'b1, REG_EVQ_POP, 32'h1, v);
+      else if (a % 10 == 3) p.access_at(a, 1'b0, REG_EVQ_STATUS, 0, v);
+      else if (a % 10 == 7) p.access_at(a, 1'b0, REG_STATUS, 0, v);
+      else p.access_at(a, 1'b0, A_CNT_EVQ_DROP, 0, v);
+    end
+    q.env.apb_lock.put(1);
+    q.env.wait_quiet();
+
+    take_tx_reports(q, reports);
+    take_flush_records(q, flushed);
+    gq_report::check(flushed.size() == FLUSHED && p.ctrl_access[$] == r - 1, $sformatf(
+                     "%0d flush records expected from the CTRL write of cycle %0d",
+                     flushed.size(),
+                     p.ctrl_access[$]
+                     ));
+    p.add_pps_records();
+    p.add_tx_records(reports, from);
+    p.add_flush_records(r - 1, flushed);
+    p.show(r);
+    p.model_run(from, p.now);
+    gq_report::info($sformatf(
+                    "%0d records kept, %0d dropped, %0d cycles with two or more drops, %0d with three sources",
+                    p.queue.size(),
+                    p.drops_total,
+                    p.multi_drop,
+                    p.triple_present
+                    ));
+    gq_report::check(p.queue.size() == QUEUE_DEPTH && p.multi_drop >= 1 && p.triple_present >= 1,
+                     "scenario reached: full queue and two drops in one cycle");
+    gq_report::check(p.pops.exists(pop_at) && p.pop_meets_full == 1, $sformatf(
+                     "scenario reached: the pop of cycle %0d meets a move into a full queue", pop_at));
+    p.check_reads(from, p.now, checked, latency_hits);
+    gq_report::info($sformatf("%0d reads compared, %0d of them with drops 2 and 3 cycles before",
+                              checked, latency_hits));
+    gq_report::check(latency_hits >= 4, "scenario reached: counter reads next to increments");
+    q.env.reg_read(A_CNT_EVQ_DROP, v);
+    gq_report::check(v == p.drop_base + p.drops_total, $sformatf(
+                     "CNT_EVQ_DROP %0d at the end, model %0d", v, p.drop_base + p.drops_total));
+
+    // The queue holds the model's 64 records in order
+    q.env.apb_lock.get(1);
+    p.read_out("full", q.env.ev_seen);
+    q.env.apb_lock.put(1);
+
+    // Dropped 1PPS records are no part of the port model's account
+    pps_drops = p.dropped[SRC_TOD];
+    q.env.drops_seen += pps_drops;
+    q.env.drain_on = 1;
+    q.env.expect_min[CNT_SYNC_TIMEOUT] = FLUSHED;
+    q.env.expect_min[CNT_EVQ_DROP] = 2;
+    q.env.finish();
+  endtask
+
+  // The record type of the package against the record table
+  function automatic void check_layout();
+    string names[10] = '{
+        "kind",
+        "mcls",
+        "ts_valid",
+        "epoch",
+        "slot",
+        "msg_type",
+        "domain",
+        "seq_id",
+        "port_id",
+        "ts"
+    };
+    foreach (names[i]) begin
+      gq_event_t e = '0;
+      case (names[i])
+        "kind": e.kind = gq_event_e'('1);
+        "mcls": e.mcls = gq_mclass_e'('1);
+        "ts_valid": e.ts_valid = 1'b1;
+        "epoch": e.epoch = '1;
+        "slot": e.slot = '1;
+        "msg_type": e.msg_type = '1;
+        "domain": e.domain = '1;
+        "seq_id": e.seq_id = '1;
+        "port_id": e.port_id = '1;
+        default: e.ts = '1;
+      endcase
+      gq_report::check(256'(e) === field_mask(names[i]), $sformatf(
+                       "gq_event_t places %s at the bits of the record table", names[i]));
+    end
+    begin
+      gq_event_t e = '0;
+      e.ts.sec = 48'h8000_0000_0001;
+      e.ts.ns = 30'h2000_0001;
+      e.ts.frac = 32'h8000_0001;
+      gq_report::check(
+          256'(e) == (256'h8000_0000_0001 << 85 | 256'h2000_0001 << 55 | 256'h8000_0001 << 23),
+          "gq_ts_t holds seconds, nanoseconds and fraction from the MSB");
+    end
+    gq_report::check(EV_TIMEOUT == 1 && EV_DUPLICATE == 2 && EV_STORE_FULL == 3 &&
+                     EV_TEMPLATE_DROP == 4 && EV_ORPHAN_TEMPLATE == 5 && EV_TX_TIMESTAMP == 6 &&
+                     EV_PPS_IN == 7 && EV_SERVO_STEP == 8 && EV_SERVO_OUTLIER == 9 &&
+                     EV_TEMPLATE_DUP == 10, "event kinds of the package");
+    gq_report::check(CLS_SYNC_TX == 0 && CLS_DREQ_RX == 1 && CLS_SYNC_RX == 2 && CLS_DREQ_TX == 3,
+                     "match classes of the package");
+  endfunction
+
+  // Compare every drained record with the port model at the table's bit positions
+  class gq_field_check;
+    gq_frame_seq q;
+    gq_evq_probe p;
+    int unsigned pps_taken = 0;
+    int unsigned full[16];
+    int unsigned slot_checked[16];
+    int unsigned invalid_ts[16];
+    int unsigned engine_drops = 0;
+    int unsigned store_drops = 0;
+    int unsigned ptp_reports = 0;
+
+    function new(gq_frame_seq q, gq_evq_probe p);
+      this.q = q;
+      this.p = p;
+    endfunction
+
+    task automatic at(string where);
+      gq_event_t kept[$];
+      q.env.wait_quiet();
+      q.env.drain_all();
+      foreach (q.env.ev_seen[i]) begin
+        logic [255:0] raw = q.env.ev_seen[i];
+        int unsigned kind = raw[255:252];
+        int hit = -1;
+        gq_report::check(raw[22:0] == '0, $sformatf("%s: reserved bits of %s", where, rec_str(
+                         raw)));
+        if (kind == 7) begin
+          gq_spec_record_t r = '{default: '0};
+          gq_report::check(pps_taken < p.pps_tod.size(), $sformatf(
+                           "%s: 1PPS record without an edge", where));
+          if (pps_taken < p.pps_tod.size()) begin
+            r.kind = 7;
+            r.ts_valid = p.pps_tod[pps_taken].valid;
+            r.epoch = p.pps_tod[pps_taken].epoch;
+            r.sec = p.pps_tod[pps_taken].sec;
+            r.ns = p.pps_tod[pps_taken].ns;
+            r.frac = p.pps_tod[pps_taken].frac;
+            gq_report::check(raw === encode(r), $sformatf(
+                             "%s: 1PPS record %s\n   expected %s", where, rec_str(raw), rec_str(
+                             encode(r))));
+            if (raw === encode(r)) full[7]++;
+            pps_taken++;
+          end
+          continue;
+        end
+        kept.push_back(q.env.ev_seen[i]);
+        foreach (q.env.model.events[j]) begin
+          gq_event_exp e = q.env.model.events[j];
+          logic [255:0] want = encode(from_model(e.ev));
+          logic [255:0] mask = mask_from_model(e.mask);
+          // a transmit timestamp carries its time also when it is not valid
+          if (kind == 6) mask |= field_mask("ts");
+          if (((raw ^ want) & mask) == '0) begin
+            hit = j;
+            if ((mask & field_mask("slot")) != '0) slot_checked[kind]++;
+            if ((mask & field_mask("ts")) != '0 || kind inside {4, 5, 10}) full[kind]++;
+            break;
+          end
+        end
+        if (hit < 0) begin
+          gq_report::error($sformatf("%s: record %s matches no record of the port model", where,
+                                     rec_str(raw)));
+          foreach (q.env.model.events[j])
+          if (q.env.model.events[j].ev.kind == kind)
+            gq_report::info($sformatf(
+                            "   model: %s", rec_str(encode(from_model(q.env.model.events[j].ev)))));
+          continue;
+        end
+        gq_report::check(1'b1, "record fields at the table's positions");
+
+        // a timestamp that is not valid is no timestamp for the store
+        if (kind == 1 && !raw[249]) begin
+          gq_report::check(raw[248:245] == 0 && raw[132:23] == '0, $sformatf(
+                           "%s: timeout of an insert without valid time carries no time: %s",
+                           where,
+                           rec_str(
+                               raw
+                           )));
+          invalid_ts[kind]++;
+        end
+        if (kind == 6 && !raw[249]) invalid_ts[kind]++;
+        if (kind == 6 && raw[212:133] != '0) ptp_reports++;
+        if (kind == 4 && raw[240:237] != 0) engine_drops++;
+        if (kind == 4 && raw[240:237] == 0) store_drops++;
+      end
+      q.env.ev_seen = kept;
+      q.env.check_point(where);
+    endtask
+  endclass
+
+  // Every event kind of the frame paths and the time counter read through EVQ_DATA
+  task automatic t_event_fields(gq_frame_seq q);
+    gq_evq_probe p = new(q.env);
+    gq_field_check c = new(q, p);
+    gq_frame_spec s;
+    gq_frame_spec dreq;
+    gq_frame f;
+    check_layout();
+    fork
+      p.run();
+    join_none
+
+    // Records without valid time
+    q.bring_up(ROLE_MASTER, 0, 1, 4, 400, 0);
+    q.send_tx(q.frame(q.spec(q.stacks[14], MSG_SYNC, 16'd1, OWN_PORT), "Sync without valid time"));
+    q.send_tx(report_frame());
+    p.pps_pulse(p.now + 30);
+    c.at("without valid time");
+
+    // Duplicate timestamp, duplicate template, engine drop, report of a Sync, 1PPS
+    q.env.set_time(48'h0000_6A00_0042, 30'd999_999_000, 32'h1234_5678);
+    s = q.spec(q.stacks[5], MSG_SYNC, 16'd10, OWN_PORT);
+    q.send_tx(q.frame(s, "Sync"));
+    q.env.wait_quiet();
+    s.corr = 64'd77;
+    q.send_tx(q.frame(s, "duplicate Sync"));
+    q.send_template(q.fup_for(q.spec(q.stacks[30], MSG_SYNC, 16'd20, OWN_PORT)), "early template");
+    q.env.wait_quiet();
+    q.send_template(q.fup_for(q.spec(q.stacks[30], MSG_SYNC, 16'd20, OWN_PORT)),
+                    "duplicate template");
+    q.env.wait_quiet();
+    s = q.spec(q.stacks[34], MSG_ANNOUNCE, 16'd21, PEER_PORT);
+    q.send_template(s, "Announce as template");
+    dreq = q.spec(q.stacks[22], MSG_DELAY_REQ, 16'd22, PEER_PORT);
+    q.send_rx(q.frame(dreq, "Delay_Req left to age out"));
+    p.pps_pulse(p.now + 20);
+    q.env.wait_quiet();
+    q.env.set_ctrl(ROLE_MASTER, 0, 0);
+    q.send_tx(q.frame(q.spec(q.stacks[33], MSG_SYNC, 16'd30, OWN_PORT), "Sync with a report"));
+    q.env.wait_quiet();
+    q.env.set_ctrl(ROLE_MASTER, 0, 1);
+    c.at("duplicates and reports");
+
+    // Age-out of a timestamp of each master class and of a template
+    q.env.wait_cycles(q.env.age_wait());
+    c.at("age-out");
+
+    // Store full for a timestamp and for a template
+    for (int i = 0; i < STORE_ENTRIES; i++) begin
+      f = q.frame(q.spec(q.stacks[0], MSG_SYNC, 16'(100 + i), OWN_PORT), "Sync filling the store");
+      f.gap.push_back(4);
+      q.send_tx(f);
+    end
+    q.wait_tx_idle();
+    q.env.wait_cycles(60);
+    q.send_tx(q.frame(q.spec(q.stacks[12], MSG_SYNC, 16'd200, OWN_PORT), "Sync, store full"));
+    q.env.wait_cycles(60);
+    q.send_template(q.dresp_for(q.spec(q.stacks[3], MSG_DELAY_REQ, 16'd201, PEER_PORT)),
+                    "Delay_Resp template, store full");
+    q.env.wait_cycles(60);
+    c.at("store full");
+
+    // Every kind was compared in full, slots included
+    foreach (c.full[k])
+    if (k inside {[1 : 7], 10})
+      gq_report::check(c.full[k] > 0, $sformatf("record kind %0d compared in every field", k));
+    foreach (c.slot_checked[k])
+    if (k inside {4, 5, 10})
+      gq_report::check(c.slot_checked[k] > 0, $sformatf("slot of record kind %0d compared", k));
+    gq_report::check(c.invalid_ts[1] > 0 && c.invalid_ts[6] > 0,
+                     "timeout and report without valid time");
+    gq_report::check(c.engine_drops > 0 && c.store_drops > 0 && c.ptp_reports > 0,
+                     "template drops of the engine and of the store, report of a PTP frame");
+    q.env.expect_min[CNT_SYNC_DUPLICATE] = 1;
+    q.env.expect_min[CNT_TEMPLATE_DUP] = 1;
+    q.env.expect_min[CNT_ORPHAN_TEMPLATE] = 1;
+    q.env.expect_min[CNT_TIMEOUT_OTHER] = 1;
+    q.env.expect_min[CNT_SYNC_STORE_FULL] = 1;
+    q.env.expect_min[CNT_PPS_IN] = 2;
+    q.env.finish(1);
+  endtask
+
+  task automatic run(
+      string test, virtual gq_apb_vif apb, virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
+      virtual gq_axis_vif #(.USER_W(RX_OUT_USER_W)) rx_out,
+      virtual gq_axis_vif #(.USER_W(TX_IN_USER_W)) tx_in,
+      virtual gq_axis_vif #(.USER_W(TX_OUT_USER_W)) tx_out, virtual gq_port_vif port);
+    gq_frame_env env;
+    gq_frame_seq q;
+    int unsigned seed = 1;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    env = new(test, apb, rx_in, rx_out, tx_in, tx_out, port);
+    q   = new(env);
+    gq_report::info($sformatf("register test %s, seed %0d", test, seed));
+    env.start();
+    env.watchdog(200000);
+    case (test)
+      "frm_evq_order": t_evq_order(q);
+      "frm_evq_full": t_evq_full(q);
+      "frm_event_fields": t_event_fields(q);
+      default: begin
+        gq_report::error({"unknown test ", test});
+        gq_report::finish(test);
+      end
+    endcase
+  endtask
+
+endpackage
