@@ -384,8 +384,8 @@ fault, and fails on it:
      - the event queue never moves its round-robin priority past the
        granted source, so the time counter always goes first (one line of
        ``gq_regs_evq.sv``)
-     - fails with 16 errors (a 1PPS record ahead of the first flush record,
-       and a flush record dropped); ``frm_evq_full`` fails with 49 errors,
+     - fails with 18 errors (a 1PPS record ahead of the first flush record,
+       and a flush record dropped); ``frm_evq_full`` fails with 34 errors,
        ``tod_evq_full`` and ``frm_event_fields`` pass on the same copy
    * - ``frm_evq_full``
      - the buffer drops of a cycle with a full-queue drop are not counted
@@ -395,14 +395,15 @@ fault, and fails on it:
        the same copy
    * - ``frm_evq_full``
      - the queue model counts several drops of one cycle once
-     - fails with 38 errors (every ``CNT_EVQ_DROP`` read after the
-       first cycle with two drops)
+     - fails with 23 errors (every ``CNT_EVQ_DROP`` read after the
+       first cycle with two drops); ``frm_evq_order`` passes on the same
+       copy
    * - ``frm_event_fields``
      - ``gq_event_t`` declares ``seq_id`` ahead of ``domain`` (two lines of
        ``gq_pkg.sv``, so the design and the port model move together)
      - fails with 23 errors (the layout check and every record with a
-       domain or sequenceId); ``frm_full`` and ``frm_template_order`` pass
-       on the same copy
+       domain or sequenceId), and ``frm_evq_order`` with 6; ``frm_full``
+       and ``frm_template_order`` pass on the same copy
 
 Coverage
 --------
