@@ -96,6 +96,8 @@ module gq_tb_single;
       gq_frame_top_tests::run(test, apb, rx_in, rx_out, tx_in, tx_out, port);
     else if (gq_servo_top_tests::has(test))
       gq_servo_top_tests::run(test, apb, rx_in, rx_out, tx_in, tx_out, port);
+    else if (gq_regs_top_tests::has(test))
+      gq_regs_top_tests::run(test, apb, rx_in, rx_out, tx_in, tx_out, port);
     else if (test.substr(0, 3) == "frm_")
       gq_frame_tests::run(test, apb, rx_in, rx_out, tx_in, tx_out, port);
     else if (test.substr(0, 3) == "acc_" || test.substr(0, 4) == "lock_")

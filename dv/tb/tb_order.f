@@ -13,3 +13,4 @@ dv/tb/gq_frame_tests.sv
 dv/tb/gq_top_tests.sv
 dv/tb/gq_frame_top_tests.sv
 dv/tb/gq_servo_top_tests.sv
+dv/tb/gq_regs_top_tests.sv
