@@ -1979,7 +1979,8 @@ Where requests meet
      - All count.
    * - Records from several sources in one cycle
      - All are written unless the queue or a source's buffer fills (see
-       `Event queue`_). The order between sources is free.
+       `Event queue`_). They enter the queue in the round-robin order
+       given there.
    * - Match requests from several sources in one cycle
      - Executed one per cycle in round-robin order, each seeing the
        results of the earlier ones.
