@@ -90,7 +90,7 @@ synth:
 	TMPDIR=/tmp $(SYN_FLOW) synth
 	@for unit in $(UNITS); do \
 	  echo "synth: yosys on $$unit alone through $${unit}_blk"; \
-	  TMPDIR=/tmp $(SYN_FLOW) GQ_UNIT=$$unit synth > $(SYN_DIR)/$$unit.txt 2>&1 \
+	  TMPDIR=/tmp $(SYN_FLOW) GQ_UNIT=$$unit GQ_PARAMS_$$unit= synth > $(SYN_DIR)/$$unit.txt 2>&1 \
 	    || { tail -20 $(SYN_DIR)/$$unit.txt; exit 1; }; \
 	done
 	@echo "synth: OpenSTA at WC and BC"

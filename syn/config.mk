@@ -23,9 +23,11 @@ export SDC_FILE = $(GQ_SYN_SRC)/syn/constraints.sdc
 # Reduced sizes
 # GQ_PARAMS_<unit> holds top parameters of a block, as name value pairs, for a
 # unit that is too large to route whole. A block takes such a parameter only
-# if it declares it and passes it to its unit (for example ENTRIES 16 for a
-# match store with a quarter of its entries).
-GQ_PARAMS_gq_match ?=
+# if it declares it and passes it to its unit.
+# The match store is laid out with 8 of its 64 entries. Its entry data and
+# key copy RAMs keep all 64 words, so that they stay in the same macros as in
+# the full store instead of falling into flops.
+GQ_PARAMS_gq_match ?= ENTRIES 8 DATA_WORDS 64
 export VERILOG_TOP_PARAMS = $(GQ_PARAMS_$(GQ_UNIT))
 
 # Front end and mapping

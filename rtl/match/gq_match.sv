@@ -4,8 +4,10 @@ module gq_match
   import gq_pkg::*;
   import gq_match_pkg::*;
 #(
-    parameter  int unsigned ENTRIES = STORE_ENTRIES,
-    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+    parameter  int unsigned ENTRIES    = STORE_ENTRIES,
+    parameter  int unsigned DATA_WORDS = ENTRIES,
+    localparam int unsigned INDEX_W    = $clog2(ENTRIES),
+    localparam int unsigned DATA_AW    = $clog2(DATA_WORDS)
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -20,6 +22,12 @@ module gq_match
 
   if ((ENTRIES < 2) || (ENTRIES > STORE_ENTRIES)) begin : g_size_check
     $error("ENTRIES must lie between 2 and STORE_ENTRIES");
+  end
+
+  // A store with fewer entries can keep its entry RAMs at the full depth, so
+  // that they map to the same macros as in the full store
+  if ((DATA_WORDS < ENTRIES) || (DATA_WORDS > STORE_ENTRIES)) begin : g_words_check
+    $error("DATA_WORDS must lie between ENTRIES and STORE_ENTRIES");
   end
 
   // The package helpers take STORE_ENTRIES bits, so pad a smaller store with
@@ -424,14 +432,14 @@ module gq_match
   // it by entry index
   gq_ram_1r1w #(
       .WIDTH($bits(gq_key_t)),
-      .DEPTH(ENTRIES)
+      .DEPTH(DATA_WORDS)
   ) u_key_copy (
       .clk    (clk),
       .wr_en  (outcome_e == OUT_ALLOC),
-      .wr_addr(index_e),
+      .wr_addr(DATA_AW'(index_e)),
       .wr_data(key_e),
       .rd_en  (cmd_d.valid && cmd_d.internal),
-      .rd_addr(entry_d),
+      .rd_addr(DATA_AW'(entry_d)),
       .rd_data(key_copy_e)
   );
 
@@ -450,14 +458,14 @@ module gq_match
 
   gq_ram_1r1w #(
       .WIDTH($bits(gq_mdata_t)),
-      .DEPTH(ENTRIES)
+      .DEPTH(DATA_WORDS)
   ) u_data (
       .clk    (clk),
       .wr_en  (ram_wr_en),
-      .wr_addr(index_e),
+      .wr_addr(DATA_AW'(index_e)),
       .wr_data(ram_wr_word),
       .rd_en  (cmd_d.valid),
-      .rd_addr(target_index),
+      .rd_addr(DATA_AW'(target_index)),
       .rd_data(ram_rd_data)
   );
 

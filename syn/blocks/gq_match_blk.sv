@@ -2,7 +2,8 @@
 module gq_match_blk
   import gq_pkg::*;
 #(
-    parameter int unsigned ENTRIES = STORE_ENTRIES
+    parameter int unsigned ENTRIES    = STORE_ENTRIES,
+    parameter int unsigned DATA_WORDS = ENTRIES
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -48,7 +49,8 @@ module gq_match_blk
   assign evt_count         = evt_bus.count;
 
   gq_match #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES   (ENTRIES),
+      .DATA_WORDS(DATA_WORDS)
   ) u_match (
       .clk    (clk),
       .rst_n  (rst_n),

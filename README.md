@@ -169,6 +169,68 @@ At BC before placement, a few RAM write-data and write-address pins are up to
 4 ps short of hold, because the flops that drive them sit next to them with no
 clock tree yet. The layouts below repair such paths.
 
+The match store is laid out at a reduced size (see Place and route), set by
+two parameters of `gq_match_blk`. `ENTRIES` is the number of entries (64 by
+default). `DATA_WORDS` is the depth of the entry data RAM and of the key copy
+RAM. It defaults to `ENTRIES` and can be raised to 64. Below 64 words these
+two RAMs are built from flops, unlike in the full store, and at 16 entries
+they took 40% of the cells. With `DATA_WORDS 64` they stay in the same five
+macros as in the full store. Every entry keeps its key register, key compare,
+age stamp and state bits, and the request FIFOs, payload buffers, pipeline and
+outcome stages keep their full size, so only the number of entries changes.
+
+The parts of the store at `ENTRIES 16` with the entry RAMs in flops, from a
+synthesis that keeps the hierarchy (`SYNTH_HIERARCHICAL=1`,
+`SYNTH_MINIMUM_KEEP_SIZE=0`), are:
+
+| Part | Cells | Flops |
+| --- | --- | --- |
+| Entry data RAM in flops (16 x 182) | 15,749 | 3,094 |
+| Key copy RAM in flops (16 x 106) | 9,366 | 1,802 |
+| Engine request FIFO (16 x 110) | 9,407 | 1,777 |
+| Ingress and egress request FIFOs (8 x 115 each) | 10,094 | 1,866 |
+| Keys and key compare (`gq_match_cam`) | 8,525 | 1,772 |
+| Compare and decision stages, entry state (`gq_match`) | 3,197 | 749 |
+| Outcome stages (`gq_match_out`) | 2,989 | 1,505 |
+| Age-out and flush (`gq_match_age`) | 2,615 | 367 |
+| Arbiter and issue register (`gq_match_arb`) | 636 | 144 |
+| Payload buffers (two 64 x 178, six macros and their tie cells) | 10 | 0 |
+| Total | 62,588 | 13,076 |
+
+The flat synthesis of the same size gives 61,251 cells. Each entry adds about
+690 cells. About 25,000 cells do not depend on the number of entries, and the
+three request FIFOs take 19,500 of them. Their depths (8, 8 and 16) are those
+of the specification and set the read multiplexer in front of the arbiter, so
+no reduced size changes them.
+
+| `GQ_PARAMS_gq_match` | Cells | Flops | Area | RAM macros | Worst setup slack, WC, all paths / flop to flop |
+| --- | --- | --- | --- | --- | --- |
+| empty (64 entries) | 69,159 | 14,616 | 13,210 um² | 11 (64x64) | 613 / 708 ps |
+| `ENTRIES 16` | 61,251 | 12,876 | 10,515 um² | 6 (64x64) | not timed |
+| `ENTRIES 16 DATA_WORDS 64` | 36,274 | 7,980 | 8,078 um² | 11 (64x64) | 680 / 954 ps |
+| `ENTRIES 8 DATA_WORDS 64` (layout size) | 30,758 | 6,870 | 7,213 um² | 11 (64x64) | 641 / 890 ps |
+
+The slack was taken by hand with OpenSTA on the block netlist against
+`syn/constraints.sdc`, with `rst_n` untimed as in `make synth`. The worst
+path of every size starts at the `cfg` input port. Flop to flop, the full
+store is worst from `valid_q` through the free-entry pick to the forwarding
+compare, and that pick is shallower with fewer entries, so a layout at the
+reduced size overstates the slack of the pick paths by about 180 ps. At each
+size timed, the `rx_req` inputs reach the write data of the ingress payload
+macros with no logic between, 30 ps short of the macro's hold time before
+placement.
+
+`make synth` clears `GQ_PARAMS_<unit>` and synthesizes every unit whole. To
+synthesize the match block alone at its layout size, run:
+
+```
+make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk GQ_SYN_DIR=$PWD/build/synu \
+  GQ_SYN_SRC=$PWD GQ_UNIT=gq_match GQ_MAX_CORES=2 synth
+```
+
+It takes `GQ_PARAMS_gq_match` from `syn/config.mk` (set it on the command
+line for another size) and about 2 minutes.
+
 ## Place and route
 
 The whole core is far past the 40,000 cells that one layout on the 24 GB
@@ -183,8 +245,8 @@ The check fails unless every signal net is routed, the detailed router
 reports no DRC violation, and setup and hold slack are not negative at WC and
 BC. A missing or unreadable report also fails it. A unit that is too large to
 route whole is laid out at a reduced size by setting `GQ_PARAMS_<unit>` in
-`syn/config.mk` (for example `ENTRIES 16` for the match store). Each layout
-uses up to four cores, set by `GQ_MAX_CORES`.
+`syn/config.mk`. Only the match store has one (`ENTRIES 8 DATA_WORDS 64`, see
+Synthesis). Each layout uses up to four cores, set by `GQ_MAX_CORES`.
 
 Placement keeps one free site on each side of every cell
 (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT` and `CELL_PAD_IN_SITES_DETAIL_PLACEMENT`).
@@ -215,8 +277,11 @@ unchanged. A layout of gq_rx was started on this version and stopped
 during detailed routing, after 97 minutes, to free the machine for the
 checks, so it gave no result. gq_servo, gq_tx and gq_regs now synthesize to
 28,000 to 31,000 cells and are meant to be laid out whole, but have not been
-laid out yet. gq_match (69,159 cells) is past what the router can hold here
-and is to be laid out at `ENTRIES 16`, which has not been run either.
+laid out yet. gq_match (69,159 cells) is past what the router can hold here.
+`make pnr UNIT=gq_match` lays it out at 8 entries with its entry RAMs at 64
+words (30,758 cells after synthesis), and has not been run yet. 16 entries
+(36,274 cells) were not chosen because the layouts so far added about a tenth
+to the cells of synthesis, which would bring that size to about 40,000.
 
 ## Measured results
 
