@@ -226,9 +226,10 @@ checks. *Not checked* marks an item that no test checks.
      - ``frm_master_basic``, ``frm_slave_basic``, ``frm_ts_req``,
        ``frm_b2b_sync6``
    * - Role and enables read ``CAPTURE_LAT`` cycles after the last beat
-       on ``tx_out``, and at the last beat on ``rx_in``
-     - ``frm_capture_read`` (egress), ``frm_capture_read_rx`` (ingress,
-       fails, see the known issues)
+       on ``tx_out``; domain, parent and port identity read ``PARSE_LAT``
+       cycles, and role and ``servo_en`` ``D_RX`` cycles, after the last
+       beat on ``rx_in``
+     - ``frm_capture_read`` (egress), ``frm_capture_read_rx`` (ingress)
    * - Store outcomes: allocate, complete, duplicate timestamp and template,
        store full, insert without valid time, lookup hit and miss
      - ``frm_template_order``, ``frm_full``, ``frm_tmpl_drop``,
@@ -322,21 +323,32 @@ the acquisition decides on either side of it. ``lock_outlier`` moves one
 Follow_Up by 250 ns after lock. Every lock test compares the servo's step and
 outlier records, its counters and its sticky bits with the float model.
 
-The port model takes a ``CTRL`` write into account from the cycle after its
-access phase. It decides the insert or event of an egress frame with the role
-and enables of ``CAPTURE_LAT`` cycles after the frame's last beat on
-``tx_out``. The specification names no such cycle for an ingress request, so
-the model decides it with the role and enables of the cycle of the last beat
-on ``rx_in``, where the specification places the request.
+The port model takes a write to ``CTRL``, ``DOMAIN`` or an identity register
+into account from the cycle after its access phase. It decides the insert or
+event of an egress frame with the role and enables of ``CAPTURE_LAT`` cycles
+after the frame's last beat on ``tx_out``. For an ingress frame whose last
+beat is on ``rx_in`` in cycle L, it takes the domain, parent identity and port
+identity of cycle L + ``PARSE_LAT`` and the role and ``servo_en`` of cycle
+L + ``D_RX``, and presents the request in the cycle after that.
 ``frm_capture_read`` and ``frm_capture_read_rx`` first check that ``irq``
 rises in the cycle after an ``IRQ_EN`` write, which ties the cycle of every
-later write to the specification. They then change the role, ``hw_fup_en`` or
-``servo_en`` so that the new value takes effect one cycle before, in, and one
-cycle after the read for a Sync or a Delay_Req, on ``tx_in`` and on ``rx_in``
-respectively. ``frm_role_inflight`` changes the role four times while a
-back-to-back stream of Syncs and Delay_Reqs leaves ``tx_out``, with entries of
-both paths in the store, and then sends the templates of the Syncs still
-open.
+later write to the specification. They then change a register so that the new
+value takes effect one cycle before, in, and one cycle after its read cycle,
+and log and count the cycle, relative to the last beat, in which each change
+took effect. ``frm_capture_read`` changes the role and ``hw_fup_en`` for a
+Sync, and the role and ``servo_en`` for a Delay_Req, on ``tx_in``.
+``frm_capture_read_rx`` changes the role for a Delay_Req and ``servo_en`` for
+a Sync on ``rx_in`` (in effect from L + 3, L + 4 and L + 5). It then changes
+``DOMAIN`` and ``PARENT_NUM`` for Syncs and Follow_Ups from the parent, and
+``PORT_NUM`` for Delay_Resps, each way between the value that matches the
+frame and another (in effect from L + 2, L + 3 and L + 4). A Follow_Up or
+Delay_Resp finds no entry, so a request shows at once as one more
+``CNT_ORPHAN``, and the test checks that count against the value in effect in
+the read cycle. A Sync's insert shows in the flush at the end.
+
+``frm_role_inflight`` changes the role four times while a back-to-back stream
+of Syncs and Delay_Reqs leaves ``tx_out``, with entries of both paths in the
+store, and then sends the templates of the Syncs still open.
 
 ``frm_age_flush_timing`` finds the cycle of a store outcome from the rise of
 ``irq`` on ``evq_nonempty``, two cycles after the outcome. It checks the
@@ -401,9 +413,12 @@ fault, and fails on it:
        and the one landing in it, decide the Sync or Delay_Req the other
        way)
    * - ``frm_capture_read_rx``
-     - none, because it fails on the design (see the known issues)
-     - with writes landing up to 6 cycles after the last beat on ``rx_in``,
-       a change in effect up to 4 cycles after it still decides the request
+     - the port model reads the domain and identities of an ingress frame
+       ``D_RX`` cycles after its last beat on ``rx_in``, and in a second copy
+       the role and ``servo_en`` ``PARSE_LAT`` cycles after it
+     - fails with 13 and 8 errors (the change landing after the read cycle
+       decides the Follow_Up, Delay_Resp or Sync the other way, and the
+       change landing in it the Delay_Req)
    * - ``frm_role_inflight``
      - the port model decides egress outcomes at the last beat, and in a
        second copy it flushes nothing on a role change

@@ -81,9 +81,13 @@ package gq_frame_env_pkg;
     longint rx_mismatch_frames = 0;
     bit rx_beat_bad = 0;
 
-    // CTRL writes not yet in effect, and egress outcomes waiting for their read cycle
+    // CTRL, domain and identity writes not yet in effect, and egress outcomes waiting for their
+    // read cycle
     longint ctrl_due[$];
     logic [31:0] ctrl_value[$];
+    longint ident_due[$];
+    logic [11:0] ident_addr[$];
+    logic [31:0] ident_value[$];
     gq_tx_action tx_actions[$];
     longint ctrl_last_effect = -1;
     int unsigned rxi_starts = 0;
@@ -209,6 +213,9 @@ package gq_frame_env_pkg;
       ev_seen.delete();
       ctrl_due.delete();
       ctrl_value.delete();
+      ident_due.delete();
+      ident_addr.delete();
+      ident_value.delete();
       tx_actions.delete();
       sync_log_total = 0;
       drops_seen = 0;
@@ -283,8 +290,10 @@ package gq_frame_env_pkg;
       end
       irq_last = port.cb.irq === 1'b1;
       apply_ctrl();
+      apply_ident();
       run_tx_actions();
       sample_rx(tod);
+      model.rx_request_step(cycle);
       sample_tx_in();
       sample_tx_out(tod);
     endfunction
@@ -507,6 +516,25 @@ package gq_frame_env_pkg;
       end
     endfunction
 
+    // Domain and identity writes take effect in the cycle after their access phase too
+    function void apply_ident();
+      while (ident_due.size() > 0 && ident_due[0] <= cycle) begin
+        logic [11:0] addr = ident_addr.pop_front();
+        logic [31:0] data = ident_value.pop_front();
+        gq_cfg_model c = model.cfg;
+        void'(ident_due.pop_front());
+        case (addr)
+          REG_PORT_ID_HI: c.port_id[79:48] = data;
+          REG_PORT_ID_LO: c.port_id[47:16] = data;
+          REG_PORT_NUM: c.port_id[15:0] = data[15:0];
+          REG_PARENT_ID_HI: c.parent_id[79:48] = data;
+          REG_PARENT_ID_LO: c.parent_id[47:16] = data;
+          REG_PARENT_NUM: c.parent_id[15:0] = data[15:0];
+          default: c.domain = data[7:0];
+        endcase
+      end
+    endfunction
+
     function void write_pcap(gq_tx_exp x);
       gq_pm_t p = parse_frame(txo_data);
       if (x.err) return;
@@ -682,13 +710,12 @@ package gq_frame_env_pkg;
           ctrl_due.push_back(ctrl_last_effect);
           ctrl_value.push_back(data);
         end
-        REG_PORT_ID_HI: c.port_id[79:48] = data;
-        REG_PORT_ID_LO: c.port_id[47:16] = data;
-        REG_PORT_NUM: c.port_id[15:0] = data[15:0];
-        REG_PARENT_ID_HI: c.parent_id[79:48] = data;
-        REG_PARENT_ID_LO: c.parent_id[47:16] = data;
-        REG_PARENT_NUM: c.parent_id[15:0] = data[15:0];
-        REG_DOMAIN: c.domain = data[7:0];
+        REG_PORT_ID_HI, REG_PORT_ID_LO, REG_PORT_NUM, REG_PARENT_ID_HI, REG_PARENT_ID_LO,
+            REG_PARENT_NUM, REG_DOMAIN: begin
+          ident_due.push_back(now_cycle() + 1);
+          ident_addr.push_back(addr);
+          ident_value.push_back(data);
+        end
         REG_RX_LATENCY: c.rx_latency = data;
         REG_TX_LATENCY: c.tx_latency = data;
         REG_DELAY_ASYM_HI: c.delay_asym[63:32] = data;
@@ -811,7 +838,8 @@ package gq_frame_env_pkg;
     endtask
 
     function bit quiet();
-      return ctrl_due.size() == 0 && tx_actions.size() == 0 && !rxd.busy &&
+      return ctrl_due.size() == 0 && ident_due.size() == 0 && tx_actions.size() == 0 &&
+          model.rx_requests.size() == 0 && !rxd.busy &&
           rxd.queue.size() == 0 && !txd.busy && txd.queue.size() == 0 && model.rxb.empty() &&
           model.pass_q.size() == 0 && model.inj_q.size() == 0 && txi_cur == null &&
           !txo_active && model.rx_cur == null;

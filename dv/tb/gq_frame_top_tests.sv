@@ -102,49 +102,127 @@ package gq_frame_top_tests;
     gq_report::check(outcome >= 0, $sformatf("a store outcome within %0d cycles", limit));
   endtask
 
-  // Role and enables read CAPTURE_LAT cycles after the last beat on tx_out, or at the last beat
-  // on rx_in, with the write landing one cycle before, in and one cycle after that cycle
+  // A register change that lands one cycle before, in and one cycle after the cycle in which the
+  // request reads it. Egress reads the role and enables CAPTURE_LAT cycles after the last beat on
+  // tx_out. Ingress reads the domain and identities PARSE_LAT cycles after the last beat on rx_in
+  // and the role and servo_en D_RX cycles after it.
   typedef struct {
     bit ingress;
     logic [3:0] msg;
     logic [79:0] port;
-    gq_role_e role_before;
-    bit servo_before;
-    bit fup_before;
-    gq_role_e role_after;
-    bit servo_after;
-    bit fup_after;
+    logic [31:0] ctrl;
+    logic [11:0] addr;
+    logic [31:0] value_before;
+    logic [31:0] value_after;
+    int unsigned read;
+    // lookups whose outcome shows at once on CNT_ORPHAN
+    bit orphan_shows;
+    bit issue_before;
+    bit issue_after;
     string what;
   } gq_landing_t;
 
+  function automatic gq_landing_t ctrl_change(
+      bit ingress, logic [3:0] msg, logic [79:0] port, gq_role_e role_before, bit servo_before,
+      bit fup_before, gq_role_e role_after, bit servo_after, bit fup_after, string what);
+    gq_landing_t c;
+    c.ingress = ingress;
+    c.msg = msg;
+    c.port = port;
+    c.ctrl = ctrl_word(role_before, servo_before, fup_before);
+    c.addr = REG_CTRL;
+    c.value_before = c.ctrl;
+    c.value_after = ctrl_word(role_after, servo_after, fup_after);
+    c.read = ingress ? D_RX : CAPTURE_LAT;
+    c.orphan_shows = 0;
+    c.what = what;
+    return c;
+  endfunction
+
+  // Slave with servo_en receiving from the parent, while DOMAIN, PARENT_NUM or PORT_NUM changes
+  function automatic gq_landing_t ident_change(logic [3:0] msg, logic [11:0] addr,
+                                               logic [31:0] value_before, logic [31:0] value_after,
+                                               string what);
+    gq_landing_t c;
+    logic [31:0] own;
+    c.ingress = 1;
+    c.msg = msg;
+    c.port = (msg == MSG_DELAY_RESP) ? OWN_PORT : PARENT_PORT;
+    c.ctrl = ctrl_word(ROLE_SLAVE, 1, 0);
+    c.addr = addr;
+    c.value_before = value_before;
+    c.value_after = value_after;
+    c.read = PARSE_LAT;
+    case (addr)
+      REG_DOMAIN: own = 32'(DOMAIN);
+      REG_PARENT_NUM: own = 32'(PARENT_PORT[15:0]);
+      default: own = 32'(OWN_PORT[15:0]);
+    endcase
+    c.orphan_shows = msg != MSG_SYNC;
+    c.issue_before = value_before == own;
+    c.issue_after = value_after == own;
+    c.what = what;
+    return c;
+  endfunction
+
   task automatic t_capture_read(gq_frame_seq q, bit ingress);
+    localparam logic [31:0] OTHER_DOMAIN = 32'(DOMAIN + 8'd3);
+    localparam logic [31:0] OTHER_NUM = 32'h0000_0B0B;
     gq_landing_t all[$];
     gq_landing_t cases[$];
     int unsigned n = 0;
+    int unsigned landed[3] = '{0, 0, 0};
     q.bring_up(ROLE_MASTER, 0, 1, 200, 1000);
     check_write_timing(q);
-    all.push_back('{0, MSG_SYNC, OWN_PORT, ROLE_MASTER, 0, 1, ROLE_MASTER, 0, 0,
-                  "egress Sync, hw_fup_en cleared"});
-    all.push_back('{0, MSG_SYNC, OWN_PORT, ROLE_MASTER, 0, 0, ROLE_MASTER, 0, 1,
-                  "egress Sync, hw_fup_en set"});
-    all.push_back('{0, MSG_SYNC, OWN_PORT, ROLE_MASTER, 0, 1, ROLE_PASSIVE, 0, 1,
-                  "egress Sync, master to passive"});
-    all.push_back('{0, MSG_SYNC, OWN_PORT, ROLE_PASSIVE, 0, 1, ROLE_MASTER, 0, 1,
-                  "egress Sync, passive to master"});
-    all.push_back('{0, MSG_DELAY_REQ, OWN_PORT, ROLE_SLAVE, 1, 0, ROLE_SLAVE, 0, 0,
-                  "egress Delay_Req, servo_en cleared"});
-    all.push_back('{0, MSG_DELAY_REQ, OWN_PORT, ROLE_SLAVE, 0, 0, ROLE_SLAVE, 1, 0,
-                  "egress Delay_Req, servo_en set"});
-    all.push_back('{0, MSG_DELAY_REQ, OWN_PORT, ROLE_SLAVE, 1, 0, ROLE_PASSIVE, 1, 0,
-                  "egress Delay_Req, slave to passive"});
-    all.push_back('{1, MSG_DELAY_REQ, PEER_PORT, ROLE_MASTER, 0, 0, ROLE_PASSIVE, 0, 0,
-                  "ingress Delay_Req, master to passive"});
-    all.push_back('{1, MSG_DELAY_REQ, PEER_PORT, ROLE_PASSIVE, 0, 0, ROLE_MASTER, 0, 0,
-                  "ingress Delay_Req, passive to master"});
-    all.push_back('{1, MSG_SYNC, PARENT_PORT, ROLE_SLAVE, 1, 0, ROLE_SLAVE, 0, 0,
-                  "ingress Sync, servo_en cleared"});
-    all.push_back('{1, MSG_SYNC, PARENT_PORT, ROLE_SLAVE, 0, 0, ROLE_SLAVE, 1, 0,
-                  "ingress Sync, servo_en set"});
+
+    // Egress role and enables
+    all.push_back(ctrl_change(0, MSG_SYNC, OWN_PORT, ROLE_MASTER, 0, 1, ROLE_MASTER, 0, 0,
+                              "egress Sync, hw_fup_en cleared"));
+    all.push_back(ctrl_change(0, MSG_SYNC, OWN_PORT, ROLE_MASTER, 0, 0, ROLE_MASTER, 0, 1,
+                              "egress Sync, hw_fup_en set"));
+    all.push_back(ctrl_change(0, MSG_SYNC, OWN_PORT, ROLE_MASTER, 0, 1, ROLE_PASSIVE, 0, 1,
+                              "egress Sync, master to passive"));
+    all.push_back(ctrl_change(0, MSG_SYNC, OWN_PORT, ROLE_PASSIVE, 0, 1, ROLE_MASTER, 0, 1,
+                              "egress Sync, passive to master"));
+    all.push_back(ctrl_change(0, MSG_DELAY_REQ, OWN_PORT, ROLE_SLAVE, 1, 0, ROLE_SLAVE, 0, 0,
+                              "egress Delay_Req, servo_en cleared"));
+    all.push_back(ctrl_change(0, MSG_DELAY_REQ, OWN_PORT, ROLE_SLAVE, 0, 0, ROLE_SLAVE, 1, 0,
+                              "egress Delay_Req, servo_en set"));
+    all.push_back(ctrl_change(0, MSG_DELAY_REQ, OWN_PORT, ROLE_SLAVE, 1, 0, ROLE_PASSIVE, 1, 0,
+                              "egress Delay_Req, slave to passive"));
+
+    // Ingress role and servo_en
+    all.push_back(ctrl_change(1, MSG_DELAY_REQ, PEER_PORT, ROLE_MASTER, 0, 0, ROLE_PASSIVE, 0, 0,
+                              "ingress Delay_Req, master to passive"));
+    all.push_back(ctrl_change(1, MSG_DELAY_REQ, PEER_PORT, ROLE_PASSIVE, 0, 0, ROLE_MASTER, 0, 0,
+                              "ingress Delay_Req, passive to master"));
+    all.push_back(ctrl_change(1, MSG_SYNC, PARENT_PORT, ROLE_SLAVE, 1, 0, ROLE_SLAVE, 0, 0,
+                              "ingress Sync, servo_en cleared"));
+    all.push_back(ctrl_change(1, MSG_SYNC, PARENT_PORT, ROLE_SLAVE, 0, 0, ROLE_SLAVE, 1, 0,
+                              "ingress Sync, servo_en set"));
+
+    // Ingress domain and identities
+    all.push_back(ident_change(MSG_SYNC, REG_DOMAIN, 32'(DOMAIN), OTHER_DOMAIN,
+                               "ingress Sync, DOMAIN moved off"));
+    all.push_back(ident_change(MSG_SYNC, REG_DOMAIN, OTHER_DOMAIN, 32'(DOMAIN),
+                               "ingress Sync, DOMAIN moved on"));
+    all.push_back(ident_change(MSG_SYNC, REG_PARENT_NUM, 32'(PARENT_PORT[15:0]), OTHER_NUM,
+                               "ingress Sync, parent moved off"));
+    all.push_back(ident_change(MSG_SYNC, REG_PARENT_NUM, OTHER_NUM, 32'(PARENT_PORT[15:0]),
+                               "ingress Sync, parent moved on"));
+    all.push_back(ident_change(MSG_FOLLOW_UP, REG_DOMAIN, 32'(DOMAIN), OTHER_DOMAIN,
+                               "ingress Follow_Up, DOMAIN moved off"));
+    all.push_back(ident_change(MSG_FOLLOW_UP, REG_DOMAIN, OTHER_DOMAIN, 32'(DOMAIN),
+                               "ingress Follow_Up, DOMAIN moved on"));
+    all.push_back(ident_change(MSG_FOLLOW_UP, REG_PARENT_NUM, 32'(PARENT_PORT[15:0]), OTHER_NUM,
+                               "ingress Follow_Up, parent moved off"));
+    all.push_back(ident_change(MSG_FOLLOW_UP, REG_PARENT_NUM, OTHER_NUM, 32'(PARENT_PORT[15:0]),
+                               "ingress Follow_Up, parent moved on"));
+    all.push_back(ident_change(MSG_DELAY_RESP, REG_PORT_NUM, 32'(OWN_PORT[15:0]), OTHER_NUM,
+                               "ingress Delay_Resp, port identity moved off"));
+    all.push_back(ident_change(MSG_DELAY_RESP, REG_PORT_NUM, OTHER_NUM, 32'(OWN_PORT[15:0]),
+                               "ingress Delay_Resp, port identity moved on"));
+
     foreach (all[k]) if (all[k].ingress == ingress) cases.push_back(all[k]);
     hold_drain(q.env);
     foreach (cases[k]) begin
@@ -152,24 +230,35 @@ package gq_frame_top_tests;
         gq_landing_t c = cases[k];
         gq_frame_spec s = q.spec(q.stacks[(n*7)%q.stacks.size()], c.msg, 16'(2000 + n), c.port);
         string what = $sformatf("%s, landing %0d", c.what, offset);
+        logic [31:0] orphans = q.env.counter_value[CNT_ORPHAN];
         gq_frame f;
         longint last;
         longint read;
+        longint effect;
 
         // Frames of seven beats leave time to place a write before the last rx_in beat
         s.pad_to = 200;
+        if (c.msg inside {MSG_FOLLOW_UP, MSG_DELAY_RESP}) s.udp_dport = UDP_PTP_GENERAL;
+        if (c.msg == MSG_DELAY_RESP) begin
+          s.src_port = PARENT_PORT;
+          s.req_port = c.port;
+        end
         f = q.frame(s, what);
-        q.env.reg_write(REG_CTRL, ctrl_word(c.role_before, c.servo_before, c.fup_before));
+        q.env.reg_write(REG_CTRL, c.ctrl);
+        if (c.addr != REG_CTRL) q.env.reg_write(c.addr, c.value_before);
         q.env.wait_quiet();
         if (c.ingress) begin
           rx_last_beat(q, f, last);
-          read = last;
+          read = last + c.read;
         end else begin
           tx_last_beat(q, f, last);
-          read = last + CAPTURE_LAT;
+          read = last + c.read;
         end
-        land_write(q.env, REG_CTRL, ctrl_word(c.role_after, c.servo_after, c.fup_after),
-                   read + offset, what);
+        land_write(q.env, c.addr, c.value_after, read + offset, what);
+        effect = q.env.now_cycle() + 1;
+        if (effect - last == longint'(c.read) + offset) landed[offset+1]++;
+        gq_report::info($sformatf("%s: last beat in cycle %0d, change in effect from %0d (L + %0d)",
+                                  what, last, effect, effect - last));
         q.env.wait_quiet();
         if (!c.ingress)
           gq_report::check(
@@ -177,13 +266,28 @@ package gq_frame_top_tests;
               "%s: last beat on tx_out in cycle %0d, expected %0d", what, q.env.txo_end_cycle, last
               ));
         q.env.check_point(what);
+
+        // A lookup that finds no entry counts an orphan, so the value read shows at once
+        if (c.orphan_shows) begin
+          bit issued = (offset <= 0) ? c.issue_after : c.issue_before;
+          longint counted = longint'(q.env.counter_value[CNT_ORPHAN]) - longint'(orphans);
+          gq_report::check(counted == longint'(issued), $sformatf(
+                           "%s: %0d orphan lookups, want %0d from the value in effect in L + %0d",
+                           what, counted, issued, c.read));
+        end
         n++;
       end
     end
+    gq_report::check(landed[0] == cases.size() && landed[1] == cases.size() &&
+                     landed[2] == cases.size(), $sformatf(
+                     "changes landed before, in and after the read cycle: %0d, %0d, %0d of %0d",
+                     landed[0], landed[1], landed[2], cases.size()));
+    q.env.set_port_identity(OWN_PORT, PARENT_PORT, DOMAIN);
     q.env.reg_write(REG_CTRL, ctrl_word(ROLE_DISABLED, 0, 0));
     q.env.drain_on = 1;
     if (ingress) begin
-      q.env.expect_min[CNT_TIMEOUT_OTHER] = 6;
+      q.env.expect_min[CNT_TIMEOUT_OTHER] = 12;
+      q.env.expect_min[CNT_ORPHAN] = 9;
     end else begin
       q.env.expect_min[CNT_SYNC_TX_TIMESTAMP] = 6;
       q.env.expect_min[CNT_SYNC_TIMEOUT] = 3;

@@ -120,6 +120,18 @@ package gq_port_model_pkg;
     gq_rx_out_user_t              user;
   endclass
 
+  // Ingress frame whose match request waits for its configuration reads
+  class gq_rx_request;
+    gq_pm_t             p;
+    logic        [ 3:0] epoch;
+    gq_ts_t             ts;
+    longint             last;
+    bit                 ident_read;
+    logic        [ 7:0] domain;
+    logic        [79:0] parent_id;
+    logic        [79:0] port_id;
+  endclass
+
   localparam int unsigned RX_BUF_BEATS = 64;
   localparam int unsigned RX_BUF_FRAMES = 32;
 
@@ -243,6 +255,7 @@ package gq_port_model_pkg;
     int unsigned ambiguous = 0;
     int unsigned sync_sent = 0;
     gq_rx_ctx rx_cur;
+    gq_rx_request rx_requests[$];
 
     // template slots: owner, or the window in which the last owner released it
     gq_tmpl_model slot_owner[TEMPLATE_SLOTS];
@@ -279,6 +292,7 @@ package gq_port_model_pkg;
       rx_resync = 1;
       sticky = '0;
       rx_cur = null;
+      rx_requests.delete();
       foreach (slot_owner[i]) begin
         slot_owner[i]   = null;
         slot_free_lo[i] = -1;
@@ -688,37 +702,64 @@ package gq_port_model_pkg;
       endcase
       if (!c.cap_valid) return;
       begin
-        bit from_parent = cfg.role == ROLE_SLAVE && cfg.servo_en && p.domain == cfg.domain &&
-            p.src_port == cfg.parent_id;
-        gq_key_t k;
-        k.domain  = p.domain;
-        k.seq_id  = p.seq;
-        k.port_id = p.src_port;
-        case (p.msg_type)
-          MSG_SYNC:
-          if (from_parent) begin
-            k.mcls = CLS_SYNC_RX;
-            ts_insert(k, 1'b1, c.epoch, c.ts, p.corr, now);
-          end
-          MSG_DELAY_REQ:
-          if (cfg.role == ROLE_MASTER) begin
-            k.mcls = CLS_DREQ_RX;
-            ts_insert(k, 1'b1, c.epoch, c.ts, p.corr, now);
-          end
-          MSG_FOLLOW_UP:
-          if (from_parent) begin
-            k.mcls = CLS_SYNC_RX;
-            lookup(k, now);
-          end
-          MSG_DELAY_RESP:
-          if (cfg.role == ROLE_SLAVE && cfg.servo_en && p.req_port == cfg.port_id) begin
-            k.mcls = CLS_DREQ_TX;
-            k.port_id = p.req_port;
-            lookup(k, now);
-          end
-          default: ;
-        endcase
+        gq_rx_request r = new();
+        r.p = p;
+        r.epoch = c.epoch;
+        r.ts = c.ts;
+        r.last = now;
+        rx_requests.push_back(r);
       end
+    endfunction
+
+    // Read the identities PARSE_LAT cycles after the last beat on rx_in, then the role and
+    // servo_en D_RX cycles after it, and issue the request
+    function void rx_request_step(longint cycle);
+      foreach (rx_requests[i]) begin
+        gq_rx_request r = rx_requests[i];
+        if (!r.ident_read && r.last + PARSE_LAT <= cycle) begin
+          r.ident_read = 1;
+          r.domain = cfg.domain;
+          r.parent_id = cfg.parent_id;
+          r.port_id = cfg.port_id;
+        end
+      end
+      while (rx_requests.size() > 0 && rx_requests[0].last + D_RX <= cycle)
+        rx_request(rx_requests.pop_front());
+    endfunction
+
+    function void rx_request(gq_rx_request r);
+      gq_pm_t p = r.p;
+      longint now = r.last + D_RX + 1;
+      bit from_parent = cfg.role == ROLE_SLAVE && cfg.servo_en && p.domain == r.domain &&
+          p.src_port == r.parent_id;
+      gq_key_t k;
+      k.domain  = p.domain;
+      k.seq_id  = p.seq;
+      k.port_id = p.src_port;
+      case (p.msg_type)
+        MSG_SYNC:
+        if (from_parent) begin
+          k.mcls = CLS_SYNC_RX;
+          ts_insert(k, 1'b1, r.epoch, r.ts, p.corr, now);
+        end
+        MSG_DELAY_REQ:
+        if (cfg.role == ROLE_MASTER) begin
+          k.mcls = CLS_DREQ_RX;
+          ts_insert(k, 1'b1, r.epoch, r.ts, p.corr, now);
+        end
+        MSG_FOLLOW_UP:
+        if (from_parent) begin
+          k.mcls = CLS_SYNC_RX;
+          lookup(k, now);
+        end
+        MSG_DELAY_RESP:
+        if (cfg.role == ROLE_SLAVE && cfg.servo_en && p.req_port == r.port_id) begin
+          k.mcls = CLS_DREQ_TX;
+          k.port_id = p.req_port;
+          lookup(k, now);
+        end
+        default: ;
+      endcase
     endfunction
 
     // Egress: a frame accepted whole on tx_in

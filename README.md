@@ -207,7 +207,7 @@ and is to be laid out at `ENTRIES 16`, which has not been run either.
 | Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.037 ns (+100 ppm, 1 s off), 0.030 ns (+100 ppm, 10 us off), 0.036 ns (-100 ppm, 1 s off), 0.016 ns (-100 ppm, 10 us off); 0.004 and 0.006 ns on either side of a raised step threshold, 0.004 ns with one outlier | `make test` (`lock_*`) |
 | Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000015 ns and 0.000040 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
 | Servo acquisition from reset, +-100 ppm and 1 s off, 20 us, 62.5 ms and 1 s Syncs | at most one step, locked from the fifth Sync (specification) | one step, no rejected sample, locked from Sync 5 in every case, 0.20 to 0.59 ns peak after lock | `make test` (`servo_acquire_*`) |
-| Simulation tests and the C header test | every test passes | 127 simulation tests and the header test pass, each simulation from random initial state, in the last full run. The six frame timing tests added since (`frm_capture_read`, `frm_capture_read_rx`, `frm_role_inflight`, `frm_age_flush_timing`, `frm_slot_race`, `frm_one_beat`) were run with the other frame tests of `gq_tb_single` only, and `frm_capture_read_rx` fails (see known issues) | `make test` |
+| Simulation tests and the C header test | every test passes | 127 simulation tests and the header test pass, each simulation from random initial state, in the last full run. The six frame timing tests added since (`frm_capture_read`, `frm_capture_read_rx`, `frm_role_inflight`, `frm_age_flush_timing`, `frm_slot_race`, `frm_one_beat`) were run with the other frame tests of `gq_tb_single` only, without coverage, and all 38 frame tests pass | `make test` |
 | RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,720 of 2,724), 100% of branches (730 of 730), 141 of 141 cover points | `make coverage` |
 | Formal runs | every run passes | 20 of 20 pass: 18 proved by k-induction, 2 bounded to 8 cycles (see known issues), 256 s of processor time with `FORMAL_JOBS=2` on the shared machine | `make formal` |
 | Planted test bugs, all 30 rows | every row killed, proved equivalent or one of two waivers | 24 killed, 4 proved equivalent (M14, M18, M19, M26), 2 waived (M03, M04) | `make mutants` |
@@ -220,8 +220,7 @@ and is to be laid out at `ENTRIES 16`, which has not been run either.
 
 Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
 them, reports them as known, and does not fail on them. In this version it
-holds `frm_capture_read_rx`, whose ingress read cycle of the role and enables
-the specification does not state.
+is empty.
 
 - Release: this version is not a release. Five of the seven units have not
   been laid out (see Place and route), so `make pnr` does not yet pass for
