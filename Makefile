@@ -12,7 +12,10 @@ COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 TB_SRC := $(TB_ORDER) $(if $(filter 1,$(COVERAGE)),$(shell cat dv/coverage/cover.f))
 SIM_EXTRA ?=
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique $(COV_FLAGS) $(SIM_EXTRA)
-SIM_CONFIG := $(SIM_FLAGS) $(TB_SRC)
+# Compile without optimization the harnesses whose tests run for seconds in all, because
+# their C++ takes minutes to optimize
+SIM_UNOPTIMIZED ?= gq_tb_system gq_regs_unit_tb
+SIM_CONFIG := $(SIM_FLAGS) $(TB_SRC) unoptimized: $(SIM_UNOPTIMIZED)
 HARNESSES := gq_tb_single $(if $(wildcard dv/tb/gq_tb_system.sv),gq_tb_system) $(basename $(notdir $(wildcard dv/tb/*_unit_tb.sv)))
 SIM_DEPS := $(shell cat $(RTL_F) $(CHK_F) 2>/dev/null) $(wildcard dv/tb/*.sv) $(RTL_F) $(CHK_F)
 
@@ -42,9 +45,11 @@ FORCE:
 $(BUILD)/sim/%.stamp: $(SIM_DEPS) $(BUILD)/sim/config.txt
 	@mkdir -p $(BUILD)/sim
 	@echo "sim: building $*"
-	@$(VERILATOR) $(SIM_FLAGS) -f $(RTL_F) -f $(CHK_F) $(TB_SRC) dv/tb/$*.sv \
+	@TIMEFORMAT="sim: built $* in %0R s, %0U s user and %0S s system time"; \
+	  time { $(VERILATOR) $(SIM_FLAGS) $(if $(filter $*,$(SIM_UNOPTIMIZED)),-CFLAGS -O0) \
+	  -f $(RTL_F) -f $(CHK_F) $(TB_SRC) dv/tb/$*.sv \
 	  --top-module $* -Mdir $(BUILD)/sim/$* -j $(JOBS) > $(BUILD)/sim/$*.build.txt 2>&1 \
-	  || { tail -40 $(BUILD)/sim/$*.build.txt; exit 1; }
+	  || { tail -40 $(BUILD)/sim/$*.build.txt; exit 1; }; } 2>&1
 	@touch $@
 
 # Run every listed test

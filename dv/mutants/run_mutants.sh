@@ -5,18 +5,22 @@ build=${1:-build}
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled_units.txt
 waived=dv/mutants/waived.txt
-# Build two jobs per copy, and allow 3 GB of memory for each copy at once
+# Build two jobs per copy, and allow 3 GB of memory for each copy at once. Two copies run
+# even on two cores, so that one copy's Verilator run and test overlap the other's compile.
 memory_gb=$(awk '/^MemAvailable:/ {print int($2 / 1048576)}' /proc/meminfo)
-parallel=$(( $(nproc) > 3 ? $(nproc) / 2 : 1 ))
+parallel=$(( $(nproc) > 3 ? $(nproc) / 2 : 2 ))
 (( parallel > memory_gb / 3 )) && parallel=$(( memory_gb / 3 > 0 ? memory_gb / 3 : 1 ))
 parallel=${GQ_MUTANT_JOBS:-$parallel}
 root=$(pwd)
 work=$root/$build/mutants
 mkdir -p "$work"
 
-# Share compiled objects between the copies, whose generated C++ is mostly the same. Each
-# file is compiled alone, so that a mutation recompiles only the files that it changes.
-split="--output-groups 0"
+# Share compiled objects between the copies, whose generated C++ is mostly the same. The
+# small files are compiled in eight groups, because each compile loads the whole design's
+# headers, which costs seconds. A mutation that changes a header recompiles every group
+# anyway. The copies compile without optimization, because their tests stop at the first
+# error and so run for seconds, while optimizing the design's C++ costs minutes per build.
+split="--output-groups 8 -CFLAGS -O0"
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$root/$build/ccache CCACHE_BASEDIR=$work CCACHE_NOHASHDIR=1
   export CCACHE_SLOPPINESS=pch_defines,time_macros
@@ -79,7 +83,7 @@ run_one() {
   # Keep each copy's captures apart, because copies of one test run at once
   args=${args//+PCAP=build\//+PCAP=$copy/build/}
   # shellcheck disable=SC2086
-  timeout 600 "$copy/build/sim/$harness/V$harness" +TEST="$test" $args > "$copy/run.txt" 2>&1
+  timeout 600 "$copy/build/sim/$harness/V$harness" +TEST="$test" $args +STOP_AT_ERROR > "$copy/run.txt" 2>&1
   local rc=$?
   if [[ $rc == 124 ]]; then
     echo "$id TIMEOUT $file:$line"

@@ -14,6 +14,14 @@ package gq_tb_pkg;
       if (!ok) begin
         errors++;
         if (errors <= max_errors) $display("[%0t] ERROR %s", $time, what);
+
+        // End a failing run at once when asked, because the mutant runner needs only the verdict
+        if ($test$plusargs("STOP_AT_ERROR")) begin
+          $display("[%0t] stopping at the first error (+STOP_AT_ERROR)", $time);
+          $display("TEST stopped: %0d checks, %0d errors", checks, errors);
+          $display("0 passed, 1 failed");
+          $finish;
+        end
       end
     endfunction
 
