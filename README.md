@@ -100,7 +100,7 @@ Builds, tests, mutants and proofs size their parallel jobs from `nproc`
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers. Waivers with reasons are in `rtl/lint/waivers.vlt`. |
-| `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. |
+| `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. The system and register harnesses are compiled without C++ optimization (`SIM_UNOPTIMIZED`), which compiles the large generated files about 2.5 times faster but runs the system tests about six times slower (see Run time). |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`, a copy per row that builds only its test's harness (through ccache), and proves the rows listed as equivalent (see `dv/mutants/README.rst`). |
 | `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point or on a passing test without data (see `doc/verification.rst`). |
@@ -112,23 +112,51 @@ Builds, tests, mutants and proofs size their parallel jobs from `nproc`
 ### Run time
 
 The check command was timed with `/usr/bin/time` on a clean clone with an
-empty HOME, on the eight-core machine here with nothing else running.
+empty HOME, on two cores of the shared eight-core machine here
+(`taskset -c 6,7`, so `nproc` reports 2). A layout and other builds and
+simulations were running on the machine at the same time, with a load average
+of 13 to 18, so the check had only part of its two cores and the wall times
+are longer than on an idle two-core machine. The processor times are those of
+the check alone.
 
-| Stage | Wall time |
-| --- | --- |
-| Package install, `make lint` and the five harness builds | 8.9 min |
-| `make test`, 127 simulation tests from random initial state | 10.8 min |
-| `make elab` | 5 s |
-| `make mutants`, 30 rows | 20.2 min |
-| `make coverage` (merge only) | 10 s |
-| `make formal`, 19 runs | 65 s |
-| Whole `.ci/run` | 41.2 min, 13,696 s of processor time |
+| Stage | Wall time | Processor time |
+| --- | --- | --- |
+| Package install, `make lint` and the five harness builds | 19.8 min | 1,505 s for the builds |
+| `make test`, 127 simulation tests from random initial state | 50.3 min | 4,170 s in the simulators |
+| `make elab` | 15 s | |
+| `make mutants`, 30 rows | 25.0 min | |
+| `make coverage` (merge only) | 10 s | |
+| `make formal`, 19 runs | 3.1 min | 295 s |
+| Whole `.ci/run` | 98.6 min | 8,702 s (145 min) |
 
-The processor time of the whole run is 228 minutes, so on a two-core machine
-the run needs at least 114 minutes. That is inside the 120-minute limit but
-not well inside it, and it has not been timed on two cores. `make mutants`
-takes about half of it, because a row whose mutation changes a generated
-header rebuilds its whole harness (ccache hit 54% of compiles here).
+The harness builds took the following processor time (user and system).
+
+| Harness | C++ optimization | Processor time |
+| --- | --- | --- |
+| `gq_tb_single` | `-Os` | 471 s |
+| `gq_tb_system` | none | 466 s |
+| `gq_match_unit_tb` | `-Os` | 287 s |
+| `gq_regs_unit_tb` | none | 121 s |
+| `gq_servo_unit_tb` | `-Os` | 160 s |
+
+Of the simulation time, the seven lock tests took 1,526 s, the two accuracy
+tests 479 s and the 24 servo unit tests 1,628 s. The eleven system tests took
+361 s, against 58 s when their harness was compiled with `-Os` in the version
+before. The processor time of the `-Os` build of that harness was not
+measured, so whether leaving it unoptimized saves time overall is open. The frame
+tests with random frames also spend about a minute each in the constraint
+solver that `randomize()` calls, which is not counted in the simulator's
+figure.
+
+The version before took 13,696 s (228 min) of processor time on eight idle
+cores, with `make mutants` the largest share. There, a row whose mutation
+changes a generated header rebuilt its whole harness from about 190 files
+at `-Os`, and every file paid about two seconds to load the design's
+precompiled header. The mutant copies now compile in groups and without
+optimization (see `dv/mutants/README.rst`), and their tests stop at the first
+error. On this machine, one copy at a time with two compile jobs, `make
+mutants` took 1,962 s of processor time and 25.5 minutes, with every row
+killed by the same test, proved equivalent or waived as before.
 
 ## Synthesis
 
@@ -253,6 +281,9 @@ this version.
   test `match_payload_bound` fails with a 4-word buffer but not with an
   8-word one, so the depth of 12 rests on the bound in the design review
   (R3-6). The servo's 32 registers use 32 of the 128 words of its macro.
-- Check time: `.ci/run` needs 228 minutes of processor time (see Run
-  time), so on two cores it needs at least 114 minutes, close to the
-  120-minute limit. `make mutants` is the largest share.
+- Check time: on two cores of the shared machine, with other work running,
+  `.ci/run` took 98.6 minutes of wall time and 145 minutes of processor time
+  (see Run time). That is inside the 120-minute limit, and on an idle
+  two-core machine the processor time alone comes to about 73 minutes. It has
+  not been timed on an idle two-core machine. `make test` is now the largest
+  share, mostly the lock, accuracy and servo tests.
