@@ -14,7 +14,7 @@ SIM_EXTRA ?=
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique $(COV_FLAGS) $(SIM_EXTRA)
 # Compile without optimization the harnesses whose tests run for seconds in all, because
 # their C++ takes minutes to optimize
-SIM_UNOPTIMIZED ?= gq_tb_system gq_regs_unit_tb
+SIM_UNOPTIMIZED ?= gq_regs_unit_tb
 SIM_CONFIG := $(SIM_FLAGS) $(TB_SRC) unoptimized: $(SIM_UNOPTIMIZED)
 HARNESSES := gq_tb_single $(if $(wildcard dv/tb/gq_tb_system.sv),gq_tb_system) $(basename $(notdir $(wildcard dv/tb/*_unit_tb.sv)))
 SIM_DEPS := $(shell cat $(RTL_F) $(CHK_F) 2>/dev/null) $(wildcard dv/tb/*.sv) $(RTL_F) $(CHK_F)
