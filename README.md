@@ -284,9 +284,7 @@ each pair of their access patterns. With abutting cells this took most of the
 global routing step. The table gives that step before the padding (from the
 full layouts, four threads) and with it (two threads). The gq_tod figures with
 padding come from the database of the earlier layout after clock tree
-synthesis, legalized again with the padding. No layout has been routed in
-detail with the padding yet, and the layouts in the next table were made
-without it.
+synthesis, legalized again with the padding.
 
 | Unit | Padding | Pin access | Global routing step | Global route length | Setup WNS after global routing |
 | --- | --- | --- | --- | --- | --- |
@@ -295,21 +293,28 @@ without it.
 | gq_rx | none | 706 s | 859 s | 165,487 um | 335 ps |
 | gq_rx | 1 site | 29 s | 242 s | 173,148 um | 361 ps |
 
-| Unit | Size | Cells | Area | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Run time, peak memory | Make target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| gq_fup | full | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
-| gq_tod | full | 18,538 | 2,933 um² | 174 / 410 ps | 26 / 21 ps | 0 | 122 min, 6.8 GB | `make pnr UNIT=gq_tod` |
+Every layout below passes `syn/check_pnr.py`. Run times are wall times on the
+shared machine, with other builds and simulations running beside them.
 
-The gq_fup and gq_tod layouts were made from RTL that this version leaves
-unchanged. A layout of gq_rx was started on this version and stopped
-during detailed routing, after 97 minutes, to free the machine for the
-checks, so it gave no result. gq_servo, gq_tx and gq_regs now synthesize to
-28,000 to 31,000 cells and are meant to be laid out whole, but have not been
-laid out yet. gq_match (69,159 cells) is past what the router can hold here.
-`make pnr UNIT=gq_match` lays it out at 8 entries with its entry RAMs at 64
-words (30,758 cells after synthesis), and has not been run yet. 16 entries
-(36,274 cells) were not chosen because the layouts so far added about a tenth
-to the cells of synthesis, which would bring that size to about 40,000.
+| Unit | Size | Padding | Cells | Area | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Run time, peak memory | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| gq_fup | full | none | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
+| gq_tod | full | none | 18,538 | 2,933 um² | 174 / 410 ps | 26 / 21 ps | 0 | 122 min, 6.8 GB | `make pnr UNIT=gq_tod` |
+| gq_servo | full | none | 28,615 and 1 RAM macro | 4,082 um² | 96 / 390 ps | 26.5 / 16.5 ps | 0 | 157 min, 10.2 GB | `make pnr UNIT=gq_servo` |
+RX_ROW
+The gq_fup, gq_tod and gq_servo layouts were made from the RTL of this
+version, with the configuration from before the cell padding, so
+`make pnr` on this version places their cells differently.
+RX_TEXT
+gq_tx and gq_regs synthesize to 29,000 to 31,000 cells and are meant to be
+laid out whole, but have not been laid out yet. gq_match (69,159 cells) is
+past what the router can hold here. `make pnr UNIT=gq_match` lays it out at 8
+entries with its entry RAMs at 64 words (30,758 cells after synthesis), and
+has not been run yet. 16 entries (36,274 cells) were not chosen because the
+layouts so far added about a tenth to the cells of synthesis, which would
+bring that size to about 40,000. With fewer entries the free-entry pick is
+shallower, so on the paths through it the reduced layout shows more setup
+slack than the full store would have (about 180 ps more in synthesis).
 
 ## Measured results
 
@@ -357,9 +362,20 @@ is empty.
   `tx_in` must keep the `tkeep` rule of the specification (all ones except
   on the last beat, contiguous from bit 0 there). `gq_rx_chk` and `gq_tx_chk`
   check it.
-- The egress queues of timestamp, key and computed fields hold only frames of
-  two beats or more, because a one-beat frame is never rewritten. No test
-  sends a one-beat frame (below the Ethernet minimum) on either path.
+- Top-level reach: a few items of the release audit in
+  `doc/verification.rst` are checked only by a unit testbench or a formal
+  run. Among them are a template slot freed and taken in the same cycle (the
+  cycle is not visible at the ports, so `frm_slot_race` checks the outcome
+  and formal `gq_fup` the cycle), two increments of `CNT_TEMPLATE_DROP` in one
+  cycle, the order of the store's arbiter, and the servo against the float
+  model over 4,096 updates (the lock tests compare 192). A probe that kept the
+  store from voiding age-out requests issued next to a role change was not
+  caught by any top-level test, because none has an entry expire in those
+  cycles.
+- The specification gives no tolerance for `SERVO_STATE6` to 13 against the
+  float model. The lock tests allow 1e-6 of each covariance plus 16 units of
+  the last place, and compare all sixteen readback registers bit for bit with
+  the exact integer model of the specification.
 - RAM use: the match store's two payload buffers have 64 words, of which at
   most 12 are in use, because 64 words is what maps them to the macros. Its
   test `match_payload_bound` fails with a 4-word buffer but not with an
