@@ -111,13 +111,20 @@ Builds, tests, mutants and proofs size their parallel jobs from `nproc`
 
 ### Run time
 
-The check command was timed with `/usr/bin/time` on a clean clone with an
-empty HOME, on two cores of the shared eight-core machine here
-(`taskset -c 6,7`, so `nproc` reports 2). A layout and other builds and
-simulations were running on the machine at the same time, with a load average
-of 13 to 18, so the check had only part of its two cores and the wall times
-are longer than on an idle two-core machine. The processor times are those of
-the check alone.
+The check command was timed with `/usr/bin/time` on clean clones with an
+empty HOME, on part of the shared eight-core machine here (`taskset`, so
+`nproc` reports the cores given). A layout and other builds were running on
+the machine at the same time, so the wall times are longer than on an idle
+machine with that many cores. The processor times are those of the check
+alone.
+
+| Version | Cores | Wall time | Processor time | Make target |
+| --- | --- | --- | --- | --- |
+| This version (142 simulation tests, 20 formal runs) | 4 | 55.7 min | 9,801 s (163 min) | `.ci/run` |
+| The version before its last 15 top-level tests and the counter proof | 2 | 98.6 min | 8,702 s (145 min) | `.ci/run` |
+
+On an idle two-core machine the processor time of this version alone comes
+to about 82 minutes. In the two-core run the stages took the following times.
 
 | Stage | Wall time | Processor time |
 | --- | --- | --- |
@@ -127,36 +134,21 @@ the check alone.
 | `make mutants`, 30 rows | 25.0 min | |
 | `make coverage` (merge only) | 10 s | |
 | `make formal`, 19 runs | 3.1 min | 295 s |
-| Whole `.ci/run` | 98.6 min | 8,702 s (145 min) |
 
-The harness builds took the following processor time (user and system).
+Of the simulation time, the lock tests, the two accuracy tests and the 24
+servo unit tests take most. The frame tests with random frames also spend
+about a minute each in the constraint solver that `randomize()` calls, which
+is not counted in the simulator's figure. Each harness build prints its wall
+and processor time.
 
-| Harness | C++ optimization | Processor time |
-| --- | --- | --- |
-| `gq_tb_single` | `-Os` | 471 s |
-| `gq_tb_system` | none | 466 s |
-| `gq_match_unit_tb` | `-Os` | 287 s |
-| `gq_regs_unit_tb` | none | 121 s |
-| `gq_servo_unit_tb` | `-Os` | 160 s |
-
-Of the simulation time, the seven lock tests took 1,526 s, the two accuracy
-tests 479 s and the 24 servo unit tests 1,628 s. The eleven system tests took
-361 s, against 58 s when their harness was compiled with `-Os` in the version
-before. The processor time of the `-Os` build of that harness was not
-measured, so whether leaving it unoptimized saves time overall is open. The frame
-tests with random frames also spend about a minute each in the constraint
-solver that `randomize()` calls, which is not counted in the simulator's
-figure.
-
-The version before took 13,696 s (228 min) of processor time on eight idle
-cores, with `make mutants` the largest share. There, a row whose mutation
-changes a generated header rebuilt its whole harness from about 190 files
-at `-Os`, and every file paid about two seconds to load the design's
-precompiled header. The mutant copies now compile in groups and without
-optimization (see `dv/mutants/README.rst`), and their tests stop at the first
-error. On this machine, one copy at a time with two compile jobs, `make
-mutants` took 1,962 s of processor time and 25.5 minutes, with every row
-killed by the same test, proved equivalent or waived as before.
+A version before these took 13,696 s (228 min) of processor time, with `make
+mutants` the largest share. There, a row whose mutation changes a generated
+header rebuilt its whole harness from about 190 files at `-Os`, and every
+file paid about two seconds to load the design's precompiled header. The
+mutant copies now compile in groups and without optimization (see
+`dv/mutants/README.rst`), and their tests stop at the first error. The
+register unit harness also compiles without optimization, because its tests
+run for about two seconds in all.
 
 ## Synthesis
 
@@ -164,7 +156,9 @@ killed by the same test, proved equivalent or waived as before.
 block in `syn/blocks/`, and times the whole core before placement at the slow
 (WC) and fast (BC) corners with resets untimed. Areas include the RAM macros.
 Every RAM over 4,096 bits sits in `fakeregfile_64x64` or `fakeregfile_128x64`
-macros behind `gq_ram_1r1w`.
+macros behind `gq_ram_1r1w`. The figures below come from `make synth` on
+this version, which took 27 minutes on the shared machine, and `make
+synth-gl` passes on its netlist.
 
 | Whole core | Before the area changes | Now |
 | --- | --- | --- |
@@ -301,11 +295,12 @@ shared machine, with other builds and simulations running beside them.
 | gq_fup | full | none | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
 | gq_tod | full | none | 18,538 | 2,933 um² | 174 / 410 ps | 26 / 21 ps | 0 | 122 min, 6.8 GB | `make pnr UNIT=gq_tod` |
 | gq_servo | full | none | 28,615 and 1 RAM macro | 4,082 um² | 96 / 390 ps | 26.5 / 16.5 ps | 0 | 157 min, 10.2 GB | `make pnr UNIT=gq_servo` |
-RX_ROW
 The gq_fup, gq_tod and gq_servo layouts were made from the RTL of this
 version, with the configuration from before the cell padding, so
 `make pnr` on this version places their cells differently.
-RX_TEXT
+A layout of gq_rx with the cell padding was started on this version. It was
+still in detailed routing when this version was made, after 1,274 violations
+in its second iteration, so it gave no result.
 gq_tx and gq_regs synthesize to 29,000 to 31,000 cells and are meant to be
 laid out whole, but have not been laid out yet. gq_match (69,159 cells) is
 past what the router can hold here. `make pnr UNIT=gq_match` lays it out at 8
@@ -324,14 +319,14 @@ slack than the full store would have (about 180 ps more in synthesis).
 | Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.037 ns (+100 ppm, 1 s off), 0.030 ns (+100 ppm, 10 us off), 0.036 ns (-100 ppm, 1 s off), 0.016 ns (-100 ppm, 10 us off); 0.004 and 0.006 ns on either side of a raised step threshold, 0.004 ns with one outlier | `make test` (`lock_*`) |
 | Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000015 ns and 0.000040 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
 | Servo acquisition from reset, +-100 ppm and 1 s off, 20 us, 62.5 ms and 1 s Syncs | at most one step, locked from the fifth Sync (specification) | one step, no rejected sample, locked from Sync 5 in every case, 0.20 to 0.59 ns peak after lock | `make test` (`servo_acquire_*`) |
-| Simulation tests and the C header test | every test passes | 127 simulation tests and the header test pass, each simulation from random initial state, in the last full run. The six frame timing tests added since (`frm_capture_read`, `frm_capture_read_rx`, `frm_role_inflight`, `frm_age_flush_timing`, `frm_slot_race`, `frm_one_beat`) were run with the other frame tests of `gq_tb_single` only, without coverage, and all 38 frame tests pass | `make test` |
-| RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,720 of 2,724), 100% of branches (730 of 730), 141 of 141 cover points | `make coverage` |
-| Formal runs | every run passes | 20 of 20 pass: 18 proved by k-induction, 2 bounded to 8 cycles (see known issues), 256 s of processor time with `FORMAL_JOBS=2` on the shared machine | `make formal` |
+| Simulation tests and the C header test | every test passes | 142 simulation tests and the header test pass, each simulation from random initial state | `make test` |
+| RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,720 of 2,724), 100% of branches (728 of 728), 141 of 141 cover points | `make coverage` |
+| Formal runs | every run passes | 20 of 20 pass: 18 proved by k-induction, 2 bounded to 8 cycles (see known issues) | `make formal` |
 | Planted test bugs, all 30 rows | every row killed, proved equivalent or one of two waivers | 24 killed, 4 proved equivalent (M14, M18, M19, M26), 2 waived (M03, M04) | `make mutants` |
 | Cells and area after synthesis, whole core | none given | 208,720 cells, 38,755 um², 30 RAM macros | `make synth` |
 | Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 275 ps (servo), every unit path group positive | `make synth` |
-| Synthesized netlist from unknown state in Icarus | controls known after reset, one test passes | passes on the netlist of the table above | `make synth-gl` |
-| Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 | gq_fup and gq_tod pass (setup slack 174 ps or more, hold 0.1 ps or more); the other five units have not been laid out | `make pnr` |
+| Synthesized netlist from unknown state in Icarus | controls known after reset, one test passes | passes on the netlist of this version | `make synth-gl` |
+| Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 | gq_fup, gq_tod and gq_servo pass (setup slack 96 ps or more, hold 0.1 ps or more); gq_rx, gq_tx, gq_regs and gq_match (at 8 entries) have not been laid out | `make pnr` |
 
 ## Known issues
 
@@ -339,9 +334,9 @@ Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
 them, reports them as known, and does not fail on them. In this version it
 is empty.
 
-- Release: this version is not a release. Five of the seven units have not
-  been laid out (see Place and route), so `make pnr` does not yet pass for
-  every unit.
+- Release: this version is not a release. Four of the seven units (gq_rx,
+  gq_tx, gq_regs and gq_match at its reduced size) have not been laid out
+  (see Place and route), so `make pnr` does not yet pass for every unit.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
@@ -381,9 +376,9 @@ is empty.
   test `match_payload_bound` fails with a 4-word buffer but not with an
   8-word one, so the depth of 12 rests on the bound in the design review
   (R3-6). The servo's 32 registers use 32 of the 128 words of its macro.
-- Check time: on two cores of the shared machine, with other work running,
-  `.ci/run` took 98.6 minutes of wall time and 145 minutes of processor time
-  (see Run time). That is inside the 120-minute limit, and on an idle
-  two-core machine the processor time alone comes to about 73 minutes. It has
-  not been timed on an idle two-core machine. `make test` is now the largest
-  share, mostly the lock, accuracy and servo tests.
+- Check time: `.ci/run` of this version needs 163 minutes of processor
+  time (see Run time), so an idle two-core machine needs about 82 minutes.
+  That is inside the 120-minute limit, but this version has not been timed
+  on two cores. The version before its last 15 tests took 98.6 minutes on two
+  cores of the loaded machine. `make test` is the largest share, mostly the
+  lock, accuracy and servo tests.
