@@ -295,12 +295,15 @@ shared machine, with other builds and simulations running beside them.
 | gq_fup | full | none | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
 | gq_tod | full | none | 18,538 | 2,933 um² | 174 / 410 ps | 26 / 21 ps | 0 | 122 min, 6.8 GB | `make pnr UNIT=gq_tod` |
 | gq_servo | full | none | 28,615 and 1 RAM macro | 4,082 um² | 96 / 390 ps | 26.5 / 16.5 ps | 0 | 157 min, 10.2 GB | `make pnr UNIT=gq_servo` |
+
 The gq_fup, gq_tod and gq_servo layouts were made from the RTL of this
 version, with the configuration from before the cell padding, so
 `make pnr` on this version places their cells differently.
+
 A layout of gq_rx with the cell padding was started on this version. It was
-still in detailed routing when this version was made, after 1,274 violations
-in its second iteration, so it gave no result.
+still in detailed routing when this version was made, with 1,274 violations
+left after the second iteration, so it gave no result.
+
 gq_tx and gq_regs synthesize to 29,000 to 31,000 cells and are meant to be
 laid out whole, but have not been laid out yet. gq_match (69,159 cells) is
 past what the router can hold here. `make pnr UNIT=gq_match` lays it out at 8
