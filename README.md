@@ -301,8 +301,8 @@ version, with the configuration from before the cell padding, so
 `make pnr` on this version places their cells differently.
 
 A layout of gq_rx with the cell padding was started on this version. It was
-still in detailed routing when this version was made, with 1,274 violations
-left after the second iteration, so it gave no result.
+still in detailed routing when this version was made, with 994 violations
+left after the third iteration, so it gave no result.
 
 gq_tx and gq_regs synthesize to 29,000 to 31,000 cells and are meant to be
 laid out whole, but have not been laid out yet. gq_match (69,159 cells) is
