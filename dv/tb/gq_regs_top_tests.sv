@@ -23,7 +23,8 @@ package gq_regs_top_tests;
   localparam int unsigned COUNTER_READ_LAT = 3;
 
   function automatic bit has(string test);
-    return test inside {"frm_evq_order", "frm_evq_full", "frm_event_fields"};
+    return test inside {"frm_evq_order", "frm_evq_full", "frm_event_fields",
+                        "frm_count_double"};
   endfunction
 
   // Record fields at the bit positions of the record table of the specification
@@ -954,6 +955,475 @@ package gq_regs_top_tests;
     q.env.finish(1);
   endtask
 
+  // Template drops of the engine and the store meeting in one cycle
+  localparam logic [11:0] A_CNT_TEMPLATE_DROP = 12'(REG_COUNTER0 + 4 * CNT_TEMPLATE_DROP);
+  localparam int unsigned STORE_OUTCOME_LAT = 8;
+  localparam int unsigned RECORD_TO_IRQ = 2;
+  localparam int unsigned PAIR_READS_MAX = 60;
+  localparam int unsigned PAIR_SETTLE = 64;
+
+  // Last beats on tx_in and irq rises, sampled at the falling edge like the queue probe
+  class gq_drop_probe extends gq_evq_probe;
+    longint tx_in_last[$];
+    longint irq_rise[$];
+    bit irq_was = 0;
+
+    function new(gq_frame_env env);
+      super.new(env);
+    endfunction
+
+    task automatic watch();
+      forever begin
+        @(negedge env.port.clk);
+        if (env.tx_in.tvalid && env.tx_in.tready && env.tx_in.tlast)
+          tx_in_last.push_back(env.cycle);
+        if (env.port.irq === 1'b1 && !irq_was) irq_rise.push_back(env.cycle);
+        irq_was = env.port.irq === 1'b1;
+      end
+    endtask
+
+    // Wait for irq rise number `seen` (from zero), at most `limit` cycles
+    task automatic wait_irq(int unsigned seen, int unsigned limit, output longint rise);
+      int unsigned waited = 0;
+      while (irq_rise.size() <= seen && waited < limit) begin
+        @(negedge env.port.clk);
+        waited++;
+      end
+      rise = (irq_rise.size() > seen) ? irq_rise[seen] : -1;
+    endtask
+  endclass
+
+  // One pair of templates after its primer, as seen at the ports
+  class gq_pair_run;
+    int unsigned offset;
+    // the store's record moved last before the pair, so the engine's wins a tie
+    bit engine_wins;
+    longint a = -1;
+    longint b = -1;
+    longint first_record = -1;
+    bit head_store = 0;
+    longint read_at[$];
+    int added[$];
+  endclass
+
+  // One sweep of the second template's offset
+  class gq_drop_sweep;
+    string name;
+    bit no_slot;
+    int unsigned lo;
+    int unsigned hi;
+    int lone_store[$];
+    int lone_engine[$];
+    int store_lat[$];
+    int engine_lat[$];
+    int unsigned met[$];
+    int unsigned engine_first = 0;
+    int unsigned store_first = 0;
+    string width;
+
+    function new(string name, bit no_slot, int unsigned lo, int unsigned hi, string width);
+      this.name = name;
+      this.no_slot = no_slot;
+      this.lo = lo;
+      this.hi = hi;
+      this.width = width;
+    endfunction
+  endclass
+
+  function automatic string source_name(bit store);
+    if (store) return "store";
+    return "engine";
+  endfunction
+
+  // Follow_Up template of the one shape that every drop of the test uses
+  function automatic gq_frame drop_template(gq_frame_seq q, int unsigned seq, string name);
+    gq_frame f = q.frame(q.fup_for(q.spec('{ENCAP_L2, 0, 5}, MSG_SYNC, 16'(seq), OWN_PORT)), name);
+    f.tmpl = 1;
+    f.gap  = '{0, 0};
+    gq_report::check(f.beats() == 2, $sformatf("%s has %0d beats", name, f.beats()));
+    return f;
+  endfunction
+
+  function automatic bit drop_record(logic [255:0] rec, int unsigned seq, bit by_store);
+    return rec[255:252] == 4'(EV_TEMPLATE_DROP) && rec[228:213] == 16'(seq) &&
+        rec[240:237] == (by_store ? 4'd0 : MSG_FOLLOW_UP);
+  endfunction
+
+  // A lone drop by the store or the engine, which leaves its source as the last one moved
+  task automatic prime_order(gq_frame_seq q, gq_drop_probe p, gq_drop_sweep sw, bit by_store,
+                             ref int unsigned seq);
+    gq_frame f = drop_template(
+        q, seq, by_store ? "lone template, store full" : "lone aborted template"
+    );
+    int unsigned rises = p.irq_rise.size();
+    int unsigned lasts = p.tx_in_last.size();
+    longint rise;
+    logic [255:0] rec;
+    logic [31:0] status;
+    logic [31:0] count;
+    f.err = !by_store;
+    q.send_tx(f);
+    p.wait_irq(rises, 400, rise);
+    gq_report::check(rise >= 0 && p.tx_in_last.size() > lasts, $sformatf(
+                     "%s: irq rises on the record of the %s", sw.name, f.name));
+    if (rise < 0 || p.tx_in_last.size() <= lasts) return;
+    if (by_store) sw.lone_store.push_back(int'(rise - RECORD_TO_IRQ - p.tx_in_last[lasts]));
+    else sw.lone_engine.push_back(int'(rise - RECORD_TO_IRQ - p.tx_in_last[lasts]));
+
+    // Read and pop the record, then the counter, starting at a rising edge
+    q.env.apb_lock.get(1);
+    @(q.env.apb_vif.cb);
+    p.read_record(rec);
+    q.env.apb.write(REG_EVQ_POP, 32'h1);
+    q.env.apb.read(REG_EVQ_STATUS, status);
+    q.env.apb.read(A_CNT_TEMPLATE_DROP, count);
+    q.env.apb_lock.put(1);
+    q.env.ev_seen.push_back(rec);
+    gq_report::check(drop_record(rec, seq, by_store) && status == 0, $sformatf(
+                     "%s: %s gives %s, then EVQ_STATUS %0d", sw.name, f.name, rec_str(rec), status
+                     ));
+    gq_report::check(longint'(count) == q.env.model.counters[CNT_TEMPLATE_DROP], $sformatf(
+                     "%s: CNT_TEMPLATE_DROP %0d after the %s, model %0d",
+                     sw.name,
+                     count,
+                     f.name,
+                     q.env.model.counters[CNT_TEMPLATE_DROP]
+                     ));
+    seq++;
+  endtask
+
+  // Tell the model to hold the second template once it has taken the first
+  task automatic hold_second(gq_frame_seq q, gq_drop_probe p, int unsigned lasts);
+    while (p.tx_in_last.size() <= lasts) @(negedge q.env.port.clk);
+    p.wait_cycle(p.tx_in_last[lasts] + 1);
+    gq_report::check(p.tx_in_last.size() == lasts + 1,
+                     "second template still on tx_in when the model is told to hold it");
+    q.env.model.hold_next_template = 1;
+  endtask
+
+  // A template that the full store drops, and one that the engine drops `offset` cycles after
+  // it, with the counter read every other cycle until both increments show
+  task automatic drop_pair(gq_frame_seq q, gq_drop_probe p, gq_drop_sweep sw, gq_pair_run r,
+                           ref int unsigned seq);
+    gq_frame first = drop_template(q, seq, "template, store full");
+    gq_frame second = drop_template(
+        q, seq + 1, sw.no_slot ? "template without a free slot" : "aborted template"
+    );
+    int unsigned rises = p.irq_rise.size();
+    int unsigned lasts = p.tx_in_last.size();
+    longint base = q.env.model.counters[CNT_TEMPLATE_DROP];
+    longint sent;
+    int unsigned reached = 0;
+    logic [255:0] rec[2];
+    logic [31:0] status;
+    logic [31:0] v;
+    second.err = !sw.no_slot;
+    second.gap = '{r.offset - 2, 0};
+
+    // Send both at a falling edge, so the first one's last beat is two cycles later
+    p.wait_cycle(q.env.cycle + 1);
+    sent = q.env.cycle;
+    q.send_tx(first);
+    q.send_tx(second);
+    if (sw.no_slot)
+      fork
+        hold_second(q, p, lasts);
+      join_none
+
+    // Read the counter in every other cycle, on the opposite phase for the two tie rules
+    q.env.apb_lock.get(1);
+    for (int k = 0; k < PAIR_READS_MAX && reached < 3; k++) begin
+      longint at = sent + 3 + 2 * k + (r.engine_wins ? 1 : 0);
+      p.access_at(at, 1'b0, A_CNT_TEMPLATE_DROP, 0, v);
+      r.read_at.push_back(at);
+      r.added.push_back(int'(longint'(v) - base));
+      if (longint'(v) - base >= 2) reached++;
+    end
+
+    // Both records, head first
+    q.env.apb.read(REG_EVQ_STATUS, status);
+    gq_report::check(status == 2, $sformatf(
+                     "%s offset %0d: EVQ_STATUS %0d after the pair", sw.name, r.offset, status));
+    for (int i = 0; i < 2 && i < status; i++) begin
+      p.read_record(rec[i]);
+      q.env.apb.write(REG_EVQ_POP, 32'h1);
+      q.env.ev_seen.push_back(rec[i]);
+    end
+    q.env.apb.read(REG_EVQ_STATUS, status);
+    q.env.apb_lock.put(1);
+    gq_report::check(status == 0, $sformatf(
+                     "%s offset %0d: EVQ_STATUS %0d after the read-out", sw.name, r.offset, status
+                     ));
+
+    // Settle the second template in the model: its first beat comes before the first one's
+    // slot is freed, so no slot is free for it
+    if (sw.no_slot) begin
+      gq_report::check(q.env.model.held_frame != null, "the second template reached the model");
+      if (q.env.model.held_frame != null) q.env.model.settle_held(1, 0);
+    end
+
+    // What the ports show
+    gq_report::check(p.tx_in_last.size() == lasts + 2, $sformatf(
+                     "%s offset %0d: two templates on tx_in", sw.name, r.offset));
+    if (p.tx_in_last.size() >= lasts + 2) begin
+      r.a = p.tx_in_last[lasts];
+      r.b = p.tx_in_last[lasts+1];
+    end
+    gq_report::check(r.b - r.a == r.offset && r.a == sent + 2, $sformatf(
+                     "%s: last beats in cycles %0d and %0d for offset %0d, sent in %0d",
+                     sw.name,
+                     r.a,
+                     r.b,
+                     r.offset,
+                     sent
+                     ));
+    gq_report::check(
+        p.irq_rise.size() == rises + 1, $sformatf(
+        "%s offset %0d: irq rose %0d times", sw.name, r.offset, p.irq_rise.size() - rises));
+    if (p.irq_rise.size() > rises) r.first_record = p.irq_rise[rises] - RECORD_TO_IRQ;
+    r.head_store = drop_record(rec[0], seq, 1'b1);
+    gq_report::check((drop_record(rec[0], seq, 1'b1) && drop_record(rec[1], seq + 1, 1'b0
+                     )) || (drop_record(rec[0], seq + 1, 1'b0) && drop_record(rec[1], seq, 1'b1)),
+                     $sformatf(
+                     "%s offset %0d: one store and one engine record: %s, %s",
+                     sw.name,
+                     r.offset,
+                     rec_str(
+                         rec[0]
+                     ),
+                     rec_str(
+                         rec[1]
+                     )
+                     ));
+    gq_report::check(r.added[$] == 2 && longint'(v) == q.env.model.counters[CNT_TEMPLATE_DROP],
+                     $sformatf(
+                     "%s offset %0d: the pair adds %0d to CNT_TEMPLATE_DROP, now %0d, model %0d",
+                     sw.name,
+                     r.offset,
+                     r.added[$],
+                     v,
+                     q.env.model.counters[CNT_TEMPLATE_DROP]
+                     ));
+    gq_report::info($sformatf(
+                    "%s offset %0d, tie to the %s: last beats %0d and %0d, first record in a + %0d (%s), %0d counter reads",
+                    sw.name,
+                    r.offset,
+                    source_name(
+                        !r.engine_wins
+                    ),
+                    r.a,
+                    r.b,
+                    r.first_record - r.a,
+                    source_name(
+                        r.head_store
+                    ),
+                    r.read_at.size()
+                    ));
+    seq += 2;
+  endtask
+
+  // Place both drops of one offset from the two runs, whose counter reads interleave
+  function automatic void judge_offset(gq_drop_sweep sw, gq_pair_run runs[2]);
+    int seen[int];
+    int first_x = 0;
+    int last_x = 1 << 30;
+    int drops[$];
+    bit ok = 1;
+    int store_y;
+    int engine_y;
+    string note = "";
+    string where = $sformatf("%s offset %0d", sw.name, runs[0].offset);
+    foreach (runs[k]) begin
+      if (runs[k].a < 0 || runs[k].read_at.size() == 0) return;
+      if (int'(runs[k].read_at[0] - runs[k].a) > first_x)
+        first_x = int'(runs[k].read_at[0] - runs[k].a);
+      if (int'(runs[k].read_at[$] - runs[k].a) < last_x)
+        last_x = int'(runs[k].read_at[$] - runs[k].a);
+      foreach (runs[k].read_at[i]) seen[int'(runs[k].read_at[i]-runs[k].a)] = runs[k].added[i];
+    end
+
+    // A read in cycle a + x counts the increments up to a + x - 3
+    for (int x = first_x; x <= last_x; x++) if (!seen.exists(x)) ok = 0;
+    gq_report::check(
+        ok && last_x > first_x, $sformatf(
+        "%s: counter reads cover every cycle from a + %0d to a + %0d", where, first_x, last_x));
+    if (!ok || last_x <= first_x) return;
+    gq_report::check(seen[first_x] == 0 && seen[last_x] == 2, $sformatf(
+                     "%s: counter adds %0d from a + %0d to a + %0d",
+                     where,
+                     seen[last_x] - seen[first_x],
+                     first_x,
+                     last_x
+                     ));
+    for (int x = first_x + 1; x <= last_x; x++) begin
+      gq_report::check(seen[x] >= seen[x-1], $sformatf(
+                       "%s: counter reads of the two runs agree at a + %0d", where, x));
+      for (int n = seen[x-1]; n < seen[x]; n++) drops.push_back(x - int'(COUNTER_READ_LAT));
+    end
+    if (drops.size() != 2) begin
+      gq_report::error($sformatf("%s: the counter shows %0d increments", where, drops.size()));
+      return;
+    end
+
+    // The first record shows the earlier drop, and its source breaks a tie
+    foreach (runs[k])
+    gq_report::check(runs[k].first_record - runs[k].a == drops[0], $sformatf(
+                     "%s, tie to the %s: first record in a + %0d, first increment in a + %0d",
+                     where,
+                     source_name(
+                         !runs[k].engine_wins
+                     ),
+                     runs[k].first_record - runs[k].a,
+                     drops[0]
+                     ));
+    if (drops[0] == drops[1]) begin
+      gq_report::check(runs[0].head_store && !runs[1].head_store, $sformatf(
+                       "%s: drops in one cycle, and the round robin puts the %s record first, then the %s record",
+                       where,
+                       source_name(
+                           runs[0].head_store
+                       ),
+                       source_name(
+                           runs[1].head_store
+                       )
+                       ));
+      store_y  = drops[0];
+      engine_y = drops[0];
+    end else begin
+      gq_report::check(runs[0].head_store == runs[1].head_store, $sformatf(
+                       "%s: drops in a + %0d and a + %0d, and the earlier record is the same in both runs",
+                       where,
+                       drops[0],
+                       drops[1]
+                       ));
+      store_y  = runs[0].head_store ? drops[0] : drops[1];
+      engine_y = runs[0].head_store ? drops[1] : drops[0];
+    end
+    sw.store_lat.push_back(store_y);
+    sw.engine_lat.push_back(engine_y - int'(runs[0].offset));
+    if (store_y == engine_y) sw.met.push_back(runs[0].offset);
+    else if (engine_y < store_y) sw.engine_first++;
+    else sw.store_first++;
+    if (store_y == engine_y) note = " in one cycle";
+    gq_report::info($sformatf(
+                    "%s: store drop in a + %0d, engine drop in a + %0d%s, counter reads rise in a + %0d and a + %0d",
+                    where,
+                    store_y,
+                    engine_y,
+                    note,
+                    drops[0] + int'(COUNTER_READ_LAT),
+                    drops[1] + int'(COUNTER_READ_LAT)
+                    ));
+  endfunction
+
+  function automatic bit all_equal(int values[$], int want);
+    foreach (values[i]) if (values[i] != want) return 0;
+    return values.size() > 0;
+  endfunction
+
+  // Every offset of the sweep with both tie rules, then the meeting
+  task automatic drop_sweep(gq_frame_seq q, gq_drop_probe p, gq_drop_sweep sw,
+                            ref int unsigned seq);
+    int store_lat;
+    int engine_lat;
+    gq_report::info($sformatf("%s: second template %0d to %0d cycles after the first, %s", sw.name,
+                              sw.lo, sw.hi, sw.width));
+    for (int unsigned d = sw.lo; d <= sw.hi; d++) begin
+      gq_pair_run runs[2];
+      for (int k = 0; k < 2; k++) begin
+        runs[k] = new();
+        runs[k].offset = d;
+        runs[k].engine_wins = k;
+        prime_order(q, p, sw, runs[k].engine_wins, seq);
+        q.env.wait_cycles(PAIR_SETTLE);
+        drop_pair(q, p, sw, runs[k], seq);
+        q.env.wait_cycles(PAIR_SETTLE);
+      end
+      judge_offset(sw, runs);
+    end
+
+    // One latency for each source over the whole sweep, lone drops included
+    store_lat  = (sw.lone_store.size() > 0) ? sw.lone_store[0] : -1;
+    engine_lat = (sw.lone_engine.size() > 0) ? sw.lone_engine[0] : -1;
+    gq_report::check(all_equal(sw.lone_store, store_lat) && all_equal(sw.store_lat, store_lat),
+                     $sformatf("%s: every store drop in a + %0d", sw.name, store_lat));
+    gq_report::check(all_equal(sw.lone_engine, engine_lat) && all_equal(sw.engine_lat, engine_lat),
+                     $sformatf("%s: every engine drop in b + %0d", sw.name, engine_lat));
+    gq_report::check(store_lat - engine_lat == STORE_OUTCOME_LAT, $sformatf(
+                     "%s: store drop %0d cycles after the engine would drop the same template, %0d expected",
+                     sw.name,
+                     store_lat - engine_lat,
+                     STORE_OUTCOME_LAT
+                     ));
+    gq_report::info($sformatf(
+                    "%s: store drop in a + %0d and engine drop in b + %0d throughout, so they meet at offset %0d; engine drop first at %0d offsets, one cycle at %0d, store drop first at %0d",
+                    sw.name,
+                    store_lat,
+                    engine_lat,
+                    store_lat - engine_lat,
+                    sw.engine_first,
+                    sw.met.size(),
+                    sw.store_first
+                    ));
+    gq_report::check(sw.met.size() == 1 && sw.met[0] == store_lat - engine_lat, $sformatf(
+                     "scenario reached: %s, both drops in one cycle at exactly one offset", sw.name
+                     ));
+    gq_report::check(sw.engine_first >= 2 && sw.store_first >= 2, $sformatf(
+                     "scenario reached: %s, drops apart on both sides of the meeting", sw.name));
+  endtask
+
+  // Engine and store drops of CNT_TEMPLATE_DROP swept through one cycle
+  task automatic t_count_double(gq_frame_seq q);
+    localparam int unsigned HELD = TEMPLATE_SLOTS - 1;
+    gq_drop_probe p = new(q.env);
+    gq_drop_sweep aborted = new(
+        "aborted", 0, 2, 20,
+        "which holds every store outcome latency from 3 to 19 with offsets apart on both sides");
+    gq_drop_sweep no_slot = new(
+        "no free slot", 1, 2, 10,
+        "every offset at which the second one starts no later than the first one's slot is freed");
+    gq_stack_t l2 = '{ENCAP_L2, 0, 5};
+    int unsigned seq = 1000;
+    logic [31:0] v;
+    q.bring_up(ROLE_MASTER, 0, 1, 255, 600000);
+    q.env.drain_on = 0;
+    while (q.env.drain_busy) q.env.wait_cycles(1);
+    fork
+      p.watch();
+    join_none
+    q.env.reg_write(REG_IRQ_EN, 32'(1) << ST_EVQ_NONEMPTY);
+    q.env.wait_cycles(4);
+    q.env.reg_read(REG_EVQ_STATUS, v);
+    gq_report::check(v == 0 && q.env.port.irq === 1'b0, $sformatf(
+                     "EVQ_STATUS %0d and irq low after bring-up", v));
+
+    // Store full of Sync timestamps, every slot free
+    fill_store(q, STORE_ENTRIES, 100);
+    q.env.check_point("store full");
+    drop_sweep(q, p, aborted, seq);
+    q.env.check_point("aborted templates");
+
+    // Complete fifteen Syncs, then hold fifteen slots with early templates
+    for (int i = 0; i < HELD; i++)
+      q.send_template(q.fup_for(q.spec(l2, MSG_SYNC, 16'(100 + i), OWN_PORT)),
+                      "template completing a Sync");
+    q.env.wait_quiet();
+    for (int i = 0; i < HELD; i++)
+      q.send_template(q.fup_for(q.spec(l2, MSG_SYNC, 16'(300 + i), OWN_PORT)),
+                      "early template holding a slot");
+    q.env.wait_quiet();
+    q.env.check_point("fifteen slots held");
+    gq_report::check(q.env.model.slots_used == HELD && q.env.model.store.size() == STORE_ENTRIES,
+                     "the model holds fifteen slots and a full store");
+    drop_sweep(q, p, no_slot, seq);
+    q.env.check_point("templates without a free slot");
+
+    // Each offset has two runs of one lone drop and one pair
+    q.env.expect_min[CNT_TEMPLATE_DROP] = 6 * (aborted.hi - aborted.lo + no_slot.hi - no_slot.lo + 2);
+    q.env.expect_min[CNT_SYNC_FOLLOW_UP] = HELD;
+    q.env.finish();
+  endtask
+
   task automatic run(
       string test, virtual gq_apb_vif apb, virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
       virtual gq_axis_vif #(.USER_W(RX_OUT_USER_W)) rx_out,
@@ -973,6 +1443,7 @@ package gq_regs_top_tests;
       "frm_evq_order": t_evq_order(q);
       "frm_evq_full": t_evq_full(q);
       "frm_event_fields": t_event_fields(q);
+      "frm_count_double": t_count_double(q);
       default: begin
         gq_report::error({"unknown test ", test});
         gq_report::finish(test);
