@@ -1205,7 +1205,7 @@ package gq_regs_top_tests;
                      q.env.model.counters[CNT_TEMPLATE_DROP]
                      ));
     gq_report::info($sformatf(
-                    "%s offset %0d, tie to the %s: last beats %0d and %0d, first record in a + %0d (%s), %0d counter reads",
+                    "%s offset %0d, tie to the %s: last beats %0d and %0d, first record in a + %0d (%s), %0d counter reads, count +%0d",
                     sw.name,
                     r.offset,
                     source_name(
@@ -1217,7 +1217,8 @@ package gq_regs_top_tests;
                     source_name(
                         r.head_store
                     ),
-                    r.read_at.size()
+                    r.read_at.size(),
+                    r.added[$]
                     ));
     seq += 2;
   endtask
@@ -1304,15 +1305,14 @@ package gq_regs_top_tests;
     if (store_y == engine_y) sw.met.push_back(runs[0].offset);
     else if (engine_y < store_y) sw.engine_first++;
     else sw.store_first++;
-    if (store_y == engine_y) note = " in one cycle";
+    if (store_y == engine_y)
+      note = $sformatf(" in one cycle, counter read up by two from a + %0d to a + %0d",
+                       drops[0] + int'(COUNTER_READ_LAT) - 1, drops[0] + int'(COUNTER_READ_LAT));
+    else
+      note = $sformatf(", counter read up by one in a + %0d and in a + %0d",
+                       drops[0] + int'(COUNTER_READ_LAT), drops[1] + int'(COUNTER_READ_LAT));
     gq_report::info($sformatf(
-                    "%s: store drop in a + %0d, engine drop in a + %0d%s, counter reads rise in a + %0d and a + %0d",
-                    where,
-                    store_y,
-                    engine_y,
-                    note,
-                    drops[0] + int'(COUNTER_READ_LAT),
-                    drops[1] + int'(COUNTER_READ_LAT)
+                    "%s: store drop in a + %0d, engine drop in a + %0d%s", where, store_y, engine_y, note
                     ));
   endfunction
 
