@@ -14,7 +14,7 @@ package gq_servo_top_tests;
 
   // Tests of this package, dispatched by the harness
   function automatic bit has(string test);
-    return test inside {"lock_cmd_meet", "lock_reject_limit", "lock_params", "lock_queue_drop",
+    return test inside {"lock_cmd_meet", "lock_cmd_pairs", "lock_reject_limit", "lock_params", "lock_queue_drop",
                         "lock_step_timeout", "lock_inactive"};
   endfunction
 
@@ -25,6 +25,19 @@ package gq_servo_top_tests;
     MEET_SET_STEP,
     MEET_DONE
   } gq_meet_e;
+
+  // Servo commands that a software command can meet on one bus word
+  typedef enum int {
+    SERVO_STEP,
+    SERVO_SLEW,
+    SERVO_INCR
+  } gq_servo_cmd_e;
+
+  localparam int unsigned SW_CMDS = 4;
+  localparam int unsigned SERVO_CMDS = 3;
+
+  // Words on either side of the predicted servo word that a train of TIME_CMD writes covers
+  localparam longint TRAIN_REACH = 56;
 
   // Lock bench with the time port checking every bus word against the servo's commands
   class gq_servo_top_bench extends gq_lock_bench;
@@ -483,6 +496,239 @@ package gq_servo_top_tests;
     b.check_servo_outputs("cmd_meet");
   endtask
 
+  // Every software command against every servo command on one bus word. A train of TIME_CMD
+  // writes of the ignored step, slew and increment, one every other word, covers the words on
+  // which the servo command can land, and a set-time sits on the word that the last sample of
+  // the same kind predicts (anchoring or tracking, step or slew). Tracking slews come first, then
+  // tracking steps with STEP_THRESHOLD 0. A pair counts only where its servo command changes the
+  // word, so a Sync whose increment equals the frequency word meets no increment pair.
+  task automatic t_cmd_pairs(gq_servo_top_bench b);
+    string sw_name[SW_CMDS] = '{"set-time", "step", "slew", "increment"};
+    string servo_name[SERVO_CMDS] = '{"step", "slew", "increment"};
+    int met_sync[SW_CMDS][SERVO_CMDS];
+    longint met_word[SW_CMDS][SERVO_CMDS];
+    int unsigned met_count[SW_CMDS][SERVO_CMDS];
+    longint write_lead = -1;
+    longint seen[4][$];
+    bit want_step = 0;
+    bit done = 0;
+    int unsigned tries = 0;
+    int unsigned meetings = 0;
+    int unsigned k = 0;
+    foreach (met_sync[i, j]) begin
+      met_sync[i][j] = -1;
+      met_word[i][j] = -1;
+      met_count[i][j] = 0;
+    end
+    b.bring_up("cmd_pairs", 40.0, 2500.0);
+    b.track_cmds = 1;
+    b.tp.servo_model = 1;
+
+    // Software values that would show if they leaked onto the bus
+    b.reg_write(REG_STEP_SEC_HI, 32'h0);
+    b.reg_write(REG_STEP_SEC_LO, 32'h0);
+    b.reg_write(REG_STEP_NS, 32'd1_000_000);
+    b.reg_write(REG_STEP_FRAC, 32'h0);
+    b.reg_write(REG_SLEW_HI, 32'h0);
+    b.reg_write(REG_SLEW_LO, 32'h0010_0000);
+    b.reg_write(REG_INCR_HI, 32'(NOMINAL_INCR[47:32]));
+    b.reg_write(REG_INCR_LO, NOMINAL_INCR[31:0] + 32'h0001_0000);
+
+    // Measure the cycles from the call of an APB write to its access phase
+    begin
+      longint called;
+      @(b.port.cb);
+      called = b.cycle;
+      b.reg_write(REG_SET_SEC_HI, 32'h0);
+      write_lead = b.tp.last_access_cycle - called;
+    end
+
+    b.start_traffic(40);
+    while (k < b.syncs) begin
+      gq_servo_hit_t hit;
+      gq_servo_result_t r;
+      gq_servo_cmd_e servo;
+      longint fu;
+      longint predict = -1;
+      longint low;
+      longint high;
+      longint first;
+      longint word;
+      int kind = -1;
+      bit shows_cmd = 0;
+      bit shows_incr = 0;
+      bit with_set = 0;
+      bit attempt = 0;
+      int unsigned train[$];
+
+      // Wait for the Follow_Up of Sync k and the exact model's answer to it
+      while (!b.fu_at.exists(k) && b.t_of(b.cycle) < b.first_sync + k * b.sync_interval + 3000.0)
+        b.wait_cycles(1);
+      if (b.fu_at.exists(k) && b.resx_of.exists(k)) begin
+        r = b.resx_of[k];
+        fu = b.fu_at[k];
+        kind = 2 * int'(r.anchored) + int'(r.step);
+        servo = r.step ? SERVO_STEP : SERVO_SLEW;
+        shows_cmd = r.step ? r.step_offset != '0 : r.slew != 0;
+        shows_incr = r.incr != b.tp.freq_exp;
+
+        // Predict from the same kind, else from the other command of an anchoring or a tracking
+        // sample, because anchoring samples skip the filter and were seen to take about 1000
+        // cycles less
+        if (seen[kind].size() > 0) predict = seen[kind][$];
+        else if (seen[kind^1].size() > 0) predict = seen[kind^1][$];
+
+        // Software commands whose pair with this sample's commands is still missing
+        for (int sw = 0; sw < SW_CMDS; sw++) begin
+          if (!((shows_cmd && met_sync[sw][servo] < 0) ||
+                (shows_incr && met_sync[sw][SERVO_INCR] < 0)))
+            continue;
+          if (sw == CMD_SET_TIME)
+            with_set = r.step == want_step && !r.anchored && seen[kind].size() > 0;
+          else train.push_back(sw);
+        end
+        attempt = !done && r.outcome == RES_ACCEPT && predict >= 0 &&
+            (with_set || train.size() > 0);
+      end
+
+      if (attempt) begin
+        // Cover a margin around the prediction and every lead seen for this kind
+        low = predict - TRAIN_REACH;
+        high = predict + TRAIN_REACH;
+        foreach (seen[kind][i]) begin
+          if (seen[kind][i] - 6 < low) low = seen[kind][i] - 6;
+          if (seen[kind][i] + 6 > high) high = seen[kind][i] + 6;
+        end
+        first = fu + predict - 2 * ((predict - low + 1) / 2);
+        if (train.size() == 0) train = '{CMD_STEP, CMD_SLEW, CMD_INCR};
+        if (first - TOD_CMD_MAX - write_lead <= b.cycle + 60) begin
+          gq_report::info($sformatf("Sync %0d: too late to meet the servo command", k));
+          attempt = 0;
+        end
+      end
+
+      if (attempt) begin
+        logic [4:0] bits;
+        logic [31:0] state;
+        int unsigned turn = 0;
+        tries++;
+
+        // A set-time loads the master time of its word, so that a set-time that misses the servo
+        // word leaves the time error alone
+        if (with_set) begin
+          gq_tod_t v;
+          longint target = fu + predict;
+          v.sec = b.tp.s.tod_sec;
+          v.ns = b.tp.s.tod_ns;
+          v.frac = {b.tp.s.tod_frac, 8'h00};
+          for (longint n = b.tenv.cycle - D_TOD - TBUS_CHIP_FLOPS + 1; n <= target; n++)
+            v = gq_tod_math::add_incr(v, b.tp.freq_exp);
+          b.reg_write(REG_SET_SEC_HI, 32'(v.sec[47:32]));
+          b.reg_write(REG_SET_SEC_LO, v.sec[31:0]);
+          b.reg_write(REG_SET_NS, 32'(v.ns));
+          b.reg_write(REG_SET_FRAC, v.frac[39:8]);
+        end
+
+        // Write the train back to back, one access every other cycle
+        while (b.cycle < first - TOD_CMD_MAX - write_lead) @(b.port.cb);
+        for (word = first; word <= fu + high; word += 2) begin
+          if (with_set && word == fu + predict) begin
+            bits = 5'(1 << CMD_SET_TIME);
+          end else begin
+            bits = 5'(1 << train[turn%train.size()]);
+            turn++;
+          end
+          b.reg_write(REG_TIME_CMD, 32'(bits));
+          if (b.tp.last_access_cycle + TOD_CMD_MAX != word)
+            gq_report::error($sformatf("Sync %0d: TIME_CMD for word %0d acts on word %0d", k, word,
+                                       b.tp.last_access_cycle + TOD_CMD_MAX));
+        end
+
+        // Read the slew state of the words behind the train
+        b.reg_read(REG_TIME_STATE, state);
+        b.reg_read(REG_TIME_STATE, state);
+      end
+
+      // Find the servo command on the bus, and learn the lead of this kind of sample
+      word = -1;
+      if (kind >= 0) begin
+        b.wait_cycles(SERVO_UPDATE_MAX);
+        word = b.hit_word(k, hit);
+        if (word >= 0 && !r.hold) begin
+          seen[kind].push_back(word - fu);
+          if (seen[kind].size() > 4) void'(seen[kind].pop_front());
+        end
+      end
+      if (attempt)
+        gq_report::info($sformatf(
+                        "Sync %0d: servo %s on word %0d, %0d cycles after the Follow_Up (%0d predicted), TIME_CMD on words %0d to %0d%s",
+                        k, servo_name[servo], word, (word >= 0) ? word - fu : -1, predict, first,
+                        fu + high, (word >= 0 && hit.met) ?
+                            $sformatf(", meets TIME_CMD %05b", hit.sw_bits) : ""));
+
+      // Count the pairs of the software command that met this servo command
+      if (attempt && word >= 0 && hit.met && $countones(hit.sw_bits) == 1) begin
+        int sw = -1;
+        meetings++;
+        for (int i = 0; i < SW_CMDS; i++) if (hit.sw_bits[i]) sw = i;
+        if (sw == CMD_SET_TIME)
+          gq_report::check(r.step ? hit.step_dropped : hit.slew_dropped, $sformatf(
+                           "Sync %0d: servo %s dropped by the set-time of its word", k,
+                           servo_name[servo]));
+        for (int c = 0; c < SERVO_CMDS; c++) begin
+          if (!(c == servo && shows_cmd || c == SERVO_INCR && shows_incr)) continue;
+          met_count[sw][c]++;
+          if (met_sync[sw][c] >= 0) continue;
+          met_sync[sw][c] = k;
+          met_word[sw][c] = word;
+          gq_report::info($sformatf("Sync %0d: software %s met the servo %s on word %0d", k,
+                                    sw_name[sw], servo_name[c], word));
+        end
+      end
+
+      // Steps once every slew pair has met, and the reset threshold once every pair has met
+      if (!done) begin
+        bit slews = 1;
+        bit all = 1;
+        foreach (met_sync[i, j]) begin
+          if (met_sync[i][j] < 0) all = 0;
+          if (j == SERVO_SLEW && met_sync[i][j] < 0) slews = 0;
+        end
+        if (slews && !want_step && !all) begin
+          want_step = 1;
+          b.reg_write(12'(REG_SERVO_PARAM0 + 4 * 4), 32'd0);
+          b.fm.prm.step_threshold = 0;
+          b.xm.prm.step_threshold = 0;
+        end
+        if (all) begin
+          done = 1;
+          if (want_step) begin
+            b.reg_write(12'(REG_SERVO_PARAM0 + 4 * 4), 32'd1000);
+            b.fm.prm.step_threshold = 1000;
+            b.xm.prm.step_threshold = 1000;
+          end
+        end
+      end
+      b.run_intervals(k, k + 1);
+      k++;
+      if (done) break;
+    end
+    b.stop_traffic();
+    b.compare_state(k);
+
+    // Report every pair and the Sync on which it first met
+    foreach (met_sync[i, j]) begin
+      gq_report::info($sformatf(
+                      "pair: software %s with servo %s met %0d times, first on Sync %0d word %0d",
+                      sw_name[i], servo_name[j], met_count[i][j], met_sync[i][j], met_word[i][j]));
+      gq_report::check(met_sync[i][j] >= 0, $sformatf(
+                       "software %s met a servo %s on one bus word", sw_name[i], servo_name[j]));
+    end
+    gq_report::info($sformatf("pairs: %0d meetings in %0d attempts over %0d Syncs", meetings, tries,
+                              k));
+    b.check_servo_outputs("cmd_pairs");
+  endtask
+
   // A burst of seven Follow_Ups while the first is processed: four wait in the queue, and the
   // last two are dropped and counted
   task automatic t_queue_drop(gq_servo_top_bench b);
@@ -675,6 +921,11 @@ package gq_servo_top_tests;
         b.start_all();
         b.watchdog(64 * 12100 + 40000);
         t_cmd_meet(b);
+      end
+      "lock_cmd_pairs": begin
+        b.start_all();
+        b.watchdog(44 * 12100 + 40000);
+        t_cmd_pairs(b);
       end
       // Three Follow_Ups 250 ns off in a row reach REJECT_LIMIT 3 and re-anchor the filter
       "lock_reject_limit": begin
