@@ -578,7 +578,7 @@ package gq_servo_top_tests;
         if (seen[kind].size() > 0) predict = seen[kind][$];
         else if (seen[kind^1].size() > 0) predict = seen[kind^1][$];
 
-        // Software commands whose pair with this sample's commands is still missing
+        // Collect the software commands whose pair with this sample's commands is still missing
         for (int sw = 0; sw < SW_CMDS; sw++) begin
           if (!((shows_cmd && met_sync[sw][servo] < 0) ||
                 (shows_incr && met_sync[sw][SERVO_INCR] < 0)))
@@ -686,7 +686,8 @@ package gq_servo_top_tests;
         end
       end
 
-      // Steps once every slew pair has met, and the reset threshold once every pair has met
+      // Switch to steps once every slew pair has met, and back to the reset threshold once every
+      // pair has met
       if (!done) begin
         bit slews = 1;
         bit all = 1;
