@@ -10,8 +10,9 @@ package gq_frame_top_tests;
 
   // Tests of this package, dispatched by the harness
   function automatic bit has(string test);
-    return test inside {"frm_capture_read", "frm_capture_read_rx", "frm_role_inflight",
-                        "frm_age_flush_timing", "frm_slot_race", "frm_one_beat"};
+    return test inside {"frm_capture_read", "frm_capture_read_rx", "frm_role_read_rx",
+                        "frm_role_inflight", "frm_age_flush_timing", "frm_slot_race",
+                        "frm_one_beat"};
   endfunction
 
   function automatic logic [31:0] ctrl_word(gq_role_e role, bit servo_en, bit hw_fup_en);
@@ -293,6 +294,284 @@ package gq_frame_top_tests;
       q.env.expect_min[CNT_SYNC_TIMEOUT] = 3;
       q.env.expect_min[CNT_TIMEOUT_OTHER] = 3;
     end
+    q.env.finish(1);
+  endtask
+
+  // A role change that lands one cycle before, in and one cycle after the ingress read of the
+  // role in L + D_RX, for each message whose request depends on the role. A lookup that is to
+  // find an entry gets its Sync or Delay_Req stored first.
+  typedef struct {
+    logic [3:0] msg;
+    gq_role_e role_before;
+    gq_role_e role_after;
+    bit with_entry;
+    string what;
+  } gq_role_case_t;
+
+  // Timeout records of the case's key and counter increments over one case
+  typedef struct {
+    int unsigned records;
+    longint timeouts;
+    longint measurements;
+    longint orphans;
+  } gq_role_outcome_t;
+
+  function automatic string role_word(gq_role_e role);
+    case (role)
+      ROLE_MASTER: return "master";
+      ROLE_SLAVE: return "slave";
+      ROLE_PASSIVE: return "passive";
+      default: return "disabled";
+    endcase
+  endfunction
+
+  function automatic string msg_word(logic [3:0] msg);
+    case (msg)
+      MSG_SYNC: return "Sync";
+      MSG_FOLLOW_UP: return "Follow_Up";
+      MSG_DELAY_RESP: return "Delay_Resp";
+      default: return "Delay_Req";
+    endcase
+  endfunction
+
+  function automatic gq_role_case_t role_case(logic [3:0] msg, gq_role_e role_before,
+                                              gq_role_e role_after, bit with_entry);
+    gq_role_case_t c;
+    string entry = "";
+    if (with_entry) entry = ", entry stored";
+    c.msg = msg;
+    c.role_before = role_before;
+    c.role_after = role_after;
+    c.with_entry = with_entry;
+    c.what = $sformatf("ingress %s, %s to %s%s", msg_word(msg), role_word(role_before),
+                       role_word(role_after), entry);
+    return c;
+  endfunction
+
+  // servo_en stays set in every case, so only the role decides
+  function automatic bit role_issues(logic [3:0] msg, gq_role_e role);
+    return (msg == MSG_DELAY_REQ) ? role == ROLE_MASTER : role == ROLE_SLAVE;
+  endfunction
+
+  function automatic gq_mclass_e role_case_class(logic [3:0] msg);
+    case (msg)
+      MSG_SYNC, MSG_FOLLOW_UP: return CLS_SYNC_RX;
+      MSG_DELAY_REQ: return CLS_DREQ_RX;
+      default: return CLS_DREQ_TX;
+    endcase
+  endfunction
+
+  // What the ports show when the request is issued or not. An insert is flushed as a timeout
+  // record, a lookup that finds its entry is a measurement and one that finds none an orphan.
+  function automatic gq_role_outcome_t role_outcome(gq_role_case_t c, bit issued);
+    gq_role_outcome_t o;
+    o.records = 0;
+    o.timeouts = 0;
+    o.measurements = 0;
+    o.orphans = 0;
+    if (c.msg inside {MSG_SYNC, MSG_DELAY_REQ}) begin
+      o.records = issued;
+      o.timeouts = longint'(issued);
+    end else if (c.with_entry) begin
+      o.measurements = longint'(issued);
+      o.records = !issued;
+      o.timeouts = longint'(!issued);
+    end else begin
+      o.orphans = longint'(issued);
+    end
+    return o;
+  endfunction
+
+  function automatic bit same_outcome(gq_role_outcome_t a, gq_role_outcome_t b);
+    return a.records == b.records && a.timeouts == b.timeouts &&
+        a.measurements == b.measurements && a.orphans == b.orphans;
+  endfunction
+
+  function automatic string outcome_text(gq_role_outcome_t o);
+    return $sformatf("%0d timeout records, %0d timeouts, %0d measurements, %0d orphans", o.records,
+                     o.timeouts, o.measurements, o.orphans);
+  endfunction
+
+  function automatic string issued_text(gq_role_case_t c, bit issued);
+    string text;
+    if (c.msg inside {MSG_SYNC, MSG_DELAY_REQ}) begin
+      if (issued) text = "inserted, flushed as a timeout record";
+      else text = "no insert";
+    end else if (c.with_entry) begin
+      if (issued) text = "lookup hit, measurement";
+      else text = "no lookup, entry flushed";
+    end else begin
+      if (issued) text = "lookup missed, one more orphan";
+      else text = "no lookup";
+    end
+    return text;
+  endfunction
+
+  task automatic t_role_read_rx(gq_frame_seq q);
+    logic [3:0] msgs[4] = '{MSG_SYNC, MSG_FOLLOW_UP, MSG_DELAY_RESP, MSG_DELAY_REQ};
+    gq_role_e not_slave[3] = '{ROLE_MASTER, ROLE_PASSIVE, ROLE_DISABLED};
+    gq_role_e not_master[3] = '{ROLE_SLAVE, ROLE_PASSIVE, ROLE_DISABLED};
+    gq_role_case_t cases[$];
+    int unsigned landed[3] = '{0, 0, 0};
+    int unsigned ran = 0;
+    int unsigned n = 0;
+    longint want_timeouts = 0;
+    longint want_orphans = 0;
+    q.bring_up(ROLE_MASTER, 0, 1, 200, 1000);
+    check_write_timing(q);
+
+    // Every message with each role that does not issue its request, both ways
+    foreach (msgs[m]) begin
+      bit lookup = msgs[m] inside {MSG_FOLLOW_UP, MSG_DELAY_RESP};
+      gq_role_e issuer = (msgs[m] == MSG_DELAY_REQ) ? ROLE_MASTER : ROLE_SLAVE;
+      for (int k = 0; k < 3; k++) begin
+        gq_role_e other = (msgs[m] == MSG_DELAY_REQ) ? not_master[k] : not_slave[k];
+        cases.push_back(role_case(msgs[m], issuer, other, lookup && other != ROLE_PASSIVE));
+        cases.push_back(role_case(msgs[m], other, issuer, 0));
+      end
+    end
+
+    hold_drain(q.env);
+    foreach (cases[k]) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        gq_role_case_t c = cases[k];
+        logic [15:0] seq = 16'(3000 + n);
+        logic [79:0] source = (c.msg == MSG_DELAY_REQ) ? PEER_PORT : PARENT_PORT;
+        gq_frame_spec s = q.spec(q.stacks[(n*7)%q.stacks.size()], c.msg, seq, source);
+        gq_mclass_e cls = role_case_class(c.msg);
+        gq_role_e issuer = (c.msg == MSG_DELAY_REQ) ? ROLE_MASTER : ROLE_SLAVE;
+        string what = $sformatf("%s, landing %0d", c.what, offset);
+        logic [31:0] seen_before[CNT_N];
+        longint model_before[CNT_N];
+        gq_role_outcome_t seen;
+        gq_role_outcome_t model;
+        gq_role_outcome_t want;
+        bit issued;
+        string used;
+        gq_frame f;
+        longint last;
+        longint effect;
+
+        // Frames of seven beats leave time to place the write before the last rx_in beat
+        s.pad_to = 200;
+        if (c.msg inside {MSG_FOLLOW_UP, MSG_DELAY_RESP}) s.udp_dport = UDP_PTP_GENERAL;
+        if (c.msg == MSG_DELAY_RESP) s.req_port = OWN_PORT;
+        f = q.frame(s, what);
+
+        // Start from the old role, with the entry that the lookup is to find
+        q.env.reg_write(REG_CTRL, ctrl_word(c.role_before, 1, 0));
+        if (c.with_entry) begin
+          gq_stack_t st = q.stacks[(n*5+3)%q.stacks.size()];
+          if (c.msg == MSG_FOLLOW_UP)
+            q.send_rx(q.frame(q.spec(st, MSG_SYNC, seq, PARENT_PORT), {what, ", stored Sync"}));
+          else
+            q.send_tx(q.frame(q.spec(st, MSG_DELAY_REQ, seq, OWN_PORT),
+                              {what, ", stored Delay_Req"}));
+        end
+        q.env.wait_quiet();
+        q.env.check_point({what, ", before the change"});
+        gq_report::check(q.env.model.store.size() == int'(c.with_entry), $sformatf(
+                         "%s: the model holds %0d entries before the change, want %0d",
+                         what,
+                         q.env.model.store.size(),
+                         c.with_entry
+                         ));
+        seen_before  = q.env.counter_value;
+        model_before = q.env.model.counters;
+
+        // Land the new role around the read
+        rx_last_beat(q, f, last);
+        land_write(q.env, REG_CTRL, ctrl_word(c.role_after, 1, 0),
+                   last + longint'(D_RX) + longint'(offset), what);
+        effect = q.env.now_cycle() + 1;
+        if (effect - last == longint'(D_RX) + offset) landed[offset+1]++;
+        q.env.wait_quiet();
+
+        // Flush what the request left in the store, so that every insert shows as a record
+        q.env.reg_write(REG_CTRL, ctrl_word(ROLE_DISABLED, 0, 0));
+        q.env.wait_quiet();
+        q.env.drain_all();
+        seen.records  = 0;
+        model.records = 0;
+        foreach (q.env.ev_seen[i]) begin
+          gq_event_t ev = q.env.ev_seen[i];
+          if (ev.kind == EV_TIMEOUT && ev.mcls == cls && ev.seq_id == seq) seen.records++;
+        end
+        foreach (q.env.model.events[i]) begin
+          gq_event_t ev = q.env.model.events[i].ev;
+          if (ev.kind == EV_TIMEOUT && ev.mcls == cls && ev.seq_id == seq) model.records++;
+        end
+        q.env.check_point(what);
+
+        // Compare the increments of this case with the model and with the role read in L + D_RX
+        seen.timeouts = longint'(q.env.counter_value[CNT_TIMEOUT_OTHER]) -
+            longint'(seen_before[CNT_TIMEOUT_OTHER]);
+        seen.measurements = longint'(q.env.counter_value[CNT_MATCH_SYNC_RX]) +
+            longint'(q.env.counter_value[CNT_MATCH_DELAY_TX]) -
+            longint'(seen_before[CNT_MATCH_SYNC_RX]) - longint'(seen_before[CNT_MATCH_DELAY_TX]);
+        seen.orphans = longint'(q.env.counter_value[CNT_ORPHAN]) -
+            longint'(seen_before[CNT_ORPHAN]);
+        model.timeouts = q.env.model.counters[CNT_TIMEOUT_OTHER] - model_before[CNT_TIMEOUT_OTHER];
+        model.measurements = q.env.model.counters[CNT_MATCH_SYNC_RX] +
+            q.env.model.counters[CNT_MATCH_DELAY_TX] - model_before[CNT_MATCH_SYNC_RX] -
+            model_before[CNT_MATCH_DELAY_TX];
+        model.orphans = q.env.model.counters[CNT_ORPHAN] - model_before[CNT_ORPHAN];
+        issued = role_issues(c.msg, (offset <= 0) ? c.role_after : c.role_before);
+        want = role_outcome(c, issued);
+        if (same_outcome(seen, role_outcome(c, 1))) used = role_word(issuer);
+        else if (same_outcome(seen, role_outcome(c, 0)))
+          used = (c.role_before == issuer) ? role_word(c.role_after) : role_word(c.role_before);
+        else used = "neither";
+        gq_report::info($sformatf(
+                        "%s: last beat in cycle %0d, %s from L + %0d, request used role %s (%s)",
+                        what,
+                        last,
+                        role_word(c.role_after),
+                        effect - last,
+                        used,
+                        outcome_text(seen)
+                        ));
+        gq_report::check(same_outcome(seen, model), $sformatf(
+                         "%s: ports show %s, model %s",
+                         what,
+                         outcome_text(seen),
+                         outcome_text(model)
+                         ));
+        gq_report::check(same_outcome(model, want), $sformatf(
+                         "%s: model %s, the role of L + %0d gives %s (%s)",
+                         what,
+                         outcome_text(model),
+                         D_RX,
+                         outcome_text(want),
+                         issued_text(c, issued)
+                         ));
+        want_timeouts += want.timeouts;
+        want_orphans += want.orphans;
+        ran++;
+        n++;
+      end
+    end
+    gq_report::info($sformatf(
+                    "%0d role cases ran, changes in effect before, in and after the read: %0d, %0d, %0d",
+                    ran,
+                    landed[0],
+                    landed[1],
+                    landed[2]
+                    ));
+    gq_report::check(ran == 3 * cases.size() && landed[0] == cases.size() &&
+                     landed[1] == cases.size() && landed[2] == cases.size(), $sformatf(
+                     "%0d of %0d role cases ran, changes landed before, in and after the read: %0d, %0d, %0d",
+                     ran,
+                     3 * cases.size(),
+                     landed[0],
+                     landed[1],
+                     landed[2]
+                     ));
+    q.env.drain_on = 1;
+    q.env.expect_min[CNT_TIMEOUT_OTHER] = int'(want_timeouts);
+    q.env.expect_min[CNT_MATCH_SYNC_RX] = 1;
+    q.env.expect_min[CNT_MATCH_DELAY_TX] = 1;
+    q.env.expect_min[CNT_ORPHAN] = int'(want_orphans);
     q.env.finish(1);
   endtask
 
@@ -745,6 +1024,7 @@ package gq_frame_top_tests;
     case (test)
       "frm_capture_read": t_capture_read(q, 0);
       "frm_capture_read_rx": t_capture_read(q, 1);
+      "frm_role_read_rx": t_role_read_rx(q);
       "frm_role_inflight": t_role_inflight(q);
       "frm_age_flush_timing": t_age_flush_timing(q);
       "frm_slot_race": t_slot_race(q);
