@@ -413,6 +413,7 @@ package gq_frame_top_tests;
     gq_role_e not_master[3] = '{ROLE_SLAVE, ROLE_PASSIVE, ROLE_DISABLED};
     gq_role_case_t cases[$];
     int unsigned landed[3] = '{0, 0, 0};
+    int unsigned disagreed[3] = '{0, 0, 0};
     int unsigned ran = 0;
     int unsigned n = 0;
     longint want_timeouts = 0;
@@ -531,6 +532,7 @@ package gq_frame_top_tests;
                         used,
                         outcome_text(seen)
                         ));
+        if (!same_outcome(seen, model)) disagreed[offset+1]++;
         gq_report::check(same_outcome(seen, model), $sformatf(
                          "%s: ports show %s, model %s",
                          what,
@@ -557,6 +559,12 @@ package gq_frame_top_tests;
                     landed[0],
                     landed[1],
                     landed[2]
+                    ));
+    gq_report::info($sformatf(
+                    "ports and model disagree in %0d, %0d and %0d cases with the change before, in and after the read",
+                    disagreed[0],
+                    disagreed[1],
+                    disagreed[2]
                     ));
     gq_report::check(ran == 3 * cases.size() && landed[0] == cases.size() &&
                      landed[1] == cases.size() && landed[2] == cases.size(), $sformatf(
