@@ -11,7 +11,8 @@ package gq_frame_top_tests;
   // Tests of this package, dispatched by the harness
   function automatic bit has(string test);
     return test inside {"frm_capture_read", "frm_capture_read_rx", "frm_role_inflight",
-                        "frm_age_flush_timing", "frm_slot_race", "frm_one_beat"};
+                        "frm_age_flush_timing", "frm_slot_race", "frm_one_beat",
+                        "frm_age_role_window"};
   endfunction
 
   function automatic logic [31:0] ctrl_word(gq_role_e role, bit servo_en, bit hw_fup_en);
@@ -727,6 +728,357 @@ package gq_frame_top_tests;
     q.env.finish(1);
   endtask
 
+  // EVQ_STATUS as read in the access phase of cycle `access`
+  typedef struct {
+    longint access;
+    int unsigned held;
+  } gq_held_read_t;
+
+  localparam int unsigned WINDOW_LIMIT = 24;
+  localparam int unsigned FLUSH_LIMIT = 130;
+
+  // Send a template on tx_in and return the cycle of its last beat there
+  task automatic template_last_beat(gq_frame_seq q, gq_frame f, output longint last);
+    int unsigned starts = q.env.txi_starts;
+    f.tmpl = 1;
+    q.send_tx(f);
+    while (q.env.txi_starts == starts) q.env.wait_cycles(1);
+    last = q.env.txi_start_cycle + f.beats() - 1;
+  endtask
+
+  function automatic longint last_outcome(gq_port_model m);
+    longint last = -1;
+    foreach (m.timed_out_hi[j]) if (m.timed_out_hi[j] > last) last = m.timed_out_hi[j];
+    return last;
+  endfunction
+
+  // Land CTRL writes in the given cycles, hand frames to the driver from the given cycles on, and
+  // read EVQ_STATUS back to back in between. Each run of reads starts `phase` cycles after a
+  // write, so two runs with phases 0 and 1 together see every cycle. Stop once every frame has
+  // passed, the model holds no entry and its last outcome has been counted.
+  task automatic watch_store(gq_frame_seq q, longint effect[$], logic [31:0] value[$],
+                             int unsigned phase, gq_frame later[$], longint later_at[$],
+                             ref gq_held_read_t reads[$]);
+    gq_port_model m = q.env.model;
+    int unsigned written = 0;
+    int unsigned sent = 0;
+    longint limit = q.env.now_cycle() + 3000;
+    forever begin
+      longint now = q.env.now_cycle();
+      gq_held_read_t rd;
+      logic [31:0] v;
+      bit settled;
+      m.age(now);
+      while (sent < later.size() && later_at[sent] <= now) q.send_tx(later[sent++]);
+
+      // leave the bus free for the next write
+      if (written < effect.size() && now + 2 > effect[written] - 3) begin
+        land_write(q.env, REG_CTRL, value[written], effect[written], $sformatf(
+                   "CTRL write %0d of the scenario", written));
+        written++;
+        if (written == effect.size() || q.env.now_cycle() + phase + 2 <= effect[written] - 3)
+          q.env.wait_cycles(phase);
+        continue;
+      end
+      settled = m.store.size() == 0 && now > last_outcome(m) + 4 && now > effect[$] + 24;
+      if (written == effect.size() && sent == later.size() && q.env.quiet() && settled) break;
+      if (now > limit) begin
+        gq_report::error("store still busy 3000 cycles into the scenario");
+        break;
+      end
+      q.env.reg_read(REG_EVQ_STATUS, v);
+      rd.access = q.env.now_cycle();
+      rd.held   = v[6:0];
+      reads.push_back(rd);
+    end
+  endtask
+
+  // Compare the reads with the outcome cycles of the model. A record presented in cycle c is
+  // counted from cycle c + 2 on, and no other source presents one here.
+  task automatic check_outcomes(gq_frame_seq q, int unsigned rises, gq_held_read_t reads[$],
+                                string what);
+    gq_port_model m = q.env.model;
+    int unsigned  voided_seen = 0;
+    foreach (reads[k]) begin
+      longint upto = reads[k].access - 2;
+      int unsigned least = 0;
+      int unsigned most = 0;
+      foreach (m.timed_out_lo[j]) begin
+        if (m.timed_out_lo[j] <= upto) most++;
+        if (m.timed_out_hi[j] <= upto) least++;
+      end
+      foreach (m.timed_void_issue[j]) if (m.timed_void_issue[j] + 7 == upto) voided_seen++;
+      if (reads[k].held < least || reads[k].held > most) begin
+        string side;
+        if (reads[k].held > most) side = "an outcome too early";
+        else side = "an outcome too late";
+        gq_report::error($sformatf(
+                         "%s: EVQ_STATUS %0d in cycle %0d, the model has %0d to %0d outcomes up to cycle %0d (%s)",
+                         what,
+                         reads[k].held,
+                         reads[k].access,
+                         least,
+                         most,
+                         upto,
+                         side
+                         ));
+      end else begin
+        gq_report::check(1'b1, "EVQ_STATUS against the outcome cycles");
+      end
+    end
+
+    foreach (m.timed_out_lo[j])
+      gq_report::info($sformatf(
+                      "%s: model outcome in %0d to %0d, %s",
+                      what,
+                      m.timed_out_lo[j],
+                      m.timed_out_hi[j],
+                      m.timed_out_name[j]
+                      ));
+    foreach (m.timed_void_issue[j])
+      gq_report::info($sformatf(
+                      "%s: model voids the request issued in %0d", what, m.timed_void_issue[j]));
+
+    // Check the first outcome from the rise of irq on evq_nonempty
+    if (m.timed_out_lo.size() == 0) begin
+      gq_report::check(
+          q.env.irq_rises == rises, $sformatf(
+          "%s: irq rose in cycle %0d with no store outcome due", what, q.env.irq_rise_cycle));
+    end else begin
+      gq_report::check(
+          q.env.irq_rises == rises + 1 &&
+                           q.env.irq_rise_cycle - 2 >= m.timed_out_lo[0] &&
+                           q.env.irq_rise_cycle - 2 <= m.timed_out_hi[0],
+          $sformatf(
+          "%s: first outcome in cycle %0d (irq rose %0d times), the model has %0d to %0d",
+          what,
+          q.env.irq_rise_cycle - 2,
+          q.env.irq_rises - rises,
+          m.timed_out_lo[0],
+          m.timed_out_hi[0]
+          ));
+    end
+    gq_report::info($sformatf(
+                    "%s: %0d requests act, %0d voided, %0d reads (%0d of them at a voided slot)",
+                    what,
+                    m.timed_valid_issue.size(),
+                    m.timed_void_issue.size(),
+                    reads.size(),
+                    voided_seen
+                    ));
+  endtask
+
+  // Measure the cycles from the last beat of a template on tx_in to the presentation of its
+  // request, which the specification leaves open, from the age-out of an early template
+  task automatic template_delay(gq_frame_seq q, logic [15:0] seq, output longint delay);
+    gq_frame_spec sync = q.spec('{ENCAP_L2, 0, 5}, MSG_SYNC, seq, OWN_PORT);
+    gq_frame f = q.frame(q.fup_for(sync), "early template timing the engine");
+    int unsigned rises = q.env.irq_rises;
+    longint last;
+    longint outcome;
+    template_last_beat(q, f, last);
+    first_outcome(q, rises, 400, outcome);
+    delay = outcome - 7 - (WINDOW_LIMIT + 8) - last;
+    gq_report::info($sformatf("template request presented %0d cycles after its last beat", delay));
+    q.env.wait_quiet(2000, 1);
+    q.env.check_point("template presentation measured");
+  endtask
+
+  // One entry whose age-out request issues `offset` cycles after a CTRL write takes effect
+  task automatic window_round(gq_frame_seq q, bit tmpl, int offset, gq_role_e role_after,
+                              bit servo_after, logic [15:0] seq, int unsigned phase);
+    gq_port_model m = q.env.model;
+    gq_frame_spec sync = q.spec('{ENCAP_L2, 0, 5}, MSG_SYNC, seq, OWN_PORT);
+    int unsigned rises = q.env.irq_rises;
+    bit role_changes = role_after != ROLE_MASTER;
+    gq_held_read_t reads[$];
+    gq_frame none[$];
+    longint none_at[$];
+    longint effect[$];
+    logic [31:0] value[$];
+    longint presented;
+    longint issue;
+    longint last;
+    string what;
+    m.timed_clear();
+    if (tmpl) begin
+      template_last_beat(q, q.frame(q.fup_for(sync), "early template left to age out"), last);
+      presented = last + m.tpl_present_delay;
+    end else begin
+      tx_last_beat(q, q.frame(sync, "Sync left to age out"), last);
+      presented = last + CAPTURE_LAT + 1;
+    end
+
+    // Place the write around the issue cycle, which a tick of one cycle fixes
+    issue = presented + WINDOW_LIMIT + 8;
+    if (tmpl) what = "template";
+    else what = "Sync";
+    if (offset < 0) what = {what, $sformatf(" age-out issued in r - %0d", -offset)};
+    else what = {what, $sformatf(" age-out issued in r + %0d", offset)};
+    if (role_changes) what = {what, $sformatf(", role %0d from r", role_after)};
+    else what = {what, ", CTRL written in r without a role change"};
+    effect.push_back(issue - offset);
+    value.push_back(ctrl_word(role_after, servo_after, 1));
+    watch_store(q, effect, value, phase, none, none_at, reads);
+    q.env.wait_quiet(2000, 1);
+    gq_report::info($sformatf(
+                    "%s: presented in cycle %0d, age-out due in %0d, CTRL in effect from %0d",
+                    what,
+                    presented,
+                    issue,
+                    issue - offset
+                    ));
+    check_outcomes(q, rises, reads, what);
+    gq_report::check(
+        m.timed_void_issue.size() == int'(role_changes && offset >= -3 && offset <= 1), $sformatf(
+        "scenario reached: %s, %0d voided requests in the model", what, m.timed_void_issue.size()));
+    q.env.check_point(what);
+    gq_report::info($sformatf("%s: %0d errors so far", what, gq_report::errors));
+    if (role_changes || servo_after) q.env.reg_write(REG_CTRL, ctrl_word(ROLE_MASTER, 0, 1));
+    q.env.wait_cycles(16);
+  endtask
+
+  // Entries that a change from master to passive in r1 makes flushable, and a second change in
+  // r1 + gap while their flush requests issue
+  task automatic flush_round(gq_frame_seq q, string name, int unsigned syncs,
+                             int unsigned templates, gq_role_e second, int unsigned gap,
+                             int unsigned voids, int unsigned phase, logic [15:0] seq0);
+    gq_port_model m = q.env.model;
+    gq_stack_t l2 = '{ENCAP_L2, 0, 5};
+    int unsigned rises = q.env.irq_rises;
+    int unsigned held = syncs + templates;
+    int unsigned waited = 0;
+    gq_frame_spec fills[$];
+    gq_frame later[$];
+    longint later_at[$];
+    gq_held_read_t reads[$];
+    longint effect[$];
+    logic [31:0] value[$];
+    longint newest = -1;
+    longint r1;
+    string what = $sformatf("%s, reads from phase %0d", name, phase);
+    m.timed_clear();
+
+    // Send Sync timestamps and early templates, one frame every six cycles
+    for (int j = 0; j < syncs || j < templates; j++) begin
+      gq_frame f;
+      if (j < syncs) begin
+        f = q.frame(q.spec(l2, MSG_SYNC, seq0 + 16'(j), OWN_PORT), "Sync held for the flush");
+        f.gap.push_back(4);
+        q.send_tx(f);
+      end
+      if (j < templates) begin
+        gq_frame_spec s = q.spec(l2, MSG_SYNC, seq0 + 16'(100 + j), OWN_PORT);
+        fills.push_back(s);
+        f = q.frame(q.fup_for(s, 64'(j)), "early template held for the flush");
+        f.tmpl = 1;
+        f.gap.push_back(4);
+        q.send_tx(f);
+      end
+    end
+    while (m.store.size() < held && waited < 400) begin
+      q.env.wait_cycles(1);
+      waited++;
+    end
+    gq_report::check(m.store.size() == held, $sformatf("%s: %0d entries held", what, held));
+    foreach (m.store[i]) if (m.store[i].presented > newest) newest = m.store[i].presented;
+    r1 = newest + 12;
+
+    // Send the Syncs of the templates once the role is master again
+    if (second == ROLE_MASTER) begin
+      foreach (fills[j]) begin
+        gq_frame f = q.frame(fills[j], "Sync for a held template");
+        f.gap.push_back(4);
+        later.push_back(f);
+        later_at.push_back(r1 + gap + 30);
+      end
+    end
+    effect.push_back(r1);
+    effect.push_back(r1 + gap);
+    value.push_back(ctrl_word(ROLE_PASSIVE, 0, 1));
+    value.push_back(ctrl_word(second, 0, 1));
+    watch_store(q, effect, value, phase, later, later_at, reads);
+    q.env.wait_quiet(4000, 1);
+    gq_report::info($sformatf(
+                    "%s: newest entry presented in cycle %0d, roles from %0d and %0d",
+                    what,
+                    newest,
+                    r1,
+                    r1 + gap
+                    ));
+    check_outcomes(q, rises, reads, what);
+    gq_report::check(m.timed_void_issue.size() == voids, $sformatf(
+                     "scenario reached: %s, %0d voided flush requests in the model, %0d intended",
+                     what,
+                     m.timed_void_issue.size(),
+                     voids
+                     ));
+    q.env.check_point(what);
+    gq_report::info($sformatf("%s: %0d errors so far", what, gq_report::errors));
+    if (second != ROLE_MASTER) q.env.reg_write(REG_CTRL, ctrl_word(ROLE_MASTER, 0, 1));
+    q.env.wait_cycles(16);
+  endtask
+
+  // Age-out and flush requests issued next to a role change
+  task automatic t_age_role_window(gq_frame_seq q);
+    gq_role_e after[3] = '{ROLE_PASSIVE, ROLE_SLAVE, ROLE_DISABLED};
+    gq_port_model m = q.env.model;
+    longint delay[2];
+    int unsigned n = 0;
+    q.bring_up(ROLE_MASTER, 0, 1, 200, 1000);
+    check_write_timing(q);
+    q.env.reg_write(REG_IRQ_EN, 32'(1 << ST_EVQ_NONEMPTY));
+    hold_drain(q.env);
+    q.env.set_age(8'(WINDOW_LIMIT), 1);
+    q.env.wait_quiet();
+
+    // Measure the template latency to the store twice
+    template_delay(q, 16'd900, delay[0]);
+    template_delay(q, 16'd901, delay[1]);
+    gq_report::check(
+        delay[0] == delay[1] && delay[0] > 0 && delay[0] <= TPL_PATH_MAX, $sformatf(
+        "template request presented %0d and %0d cycles after the last beat", delay[0], delay[1]));
+    m.tpl_present_delay = delay[0];
+    m.timed_start(q.env.now_cycle());
+
+    // Issue age-out requests from r - 4 to r + 2 around a change from master
+    for (int tmpl = 0; tmpl < 2; tmpl++) begin
+      for (int offset = -4; offset <= 2; offset++) begin
+        window_round(q, tmpl[0], offset, after[n%3], 0, 16'(1000 + n), n % 2);
+        n++;
+      end
+    end
+
+    // Write CTRL next to an age-out without changing the role
+    window_round(q, 0, 0, ROLE_MASTER, 1, 16'(1000 + n), 0);
+    n++;
+    window_round(q, 1, -2, ROLE_MASTER, 1, 16'(1000 + n), 1);
+
+    // Land a second change while flush requests issue
+    q.env.set_age(8'(FLUSH_LIMIT), 1);
+    for (int phase = 0; phase < 2; phase++) begin
+      logic [15:0] seq = 16'(2000 + 2000 * phase);
+      flush_round(q, "six flushes voided, then disabled", 3, 3, ROLE_DISABLED, 3, 3, phase, seq);
+      flush_round(q, "four flushes voided by a change two cycles later", 2, 2, ROLE_DISABLED, 2, 2,
+                  phase, seq + 200);
+      flush_round(q, "six flushes, three act before a change to slave", 3, 3, ROLE_SLAVE, 8, 3,
+                  phase, seq + 400);
+      flush_round(q, "six flushes, change to slave after the last", 3, 3, ROLE_SLAVE, 14, 0, phase,
+                  seq + 600);
+      flush_round(q, "six flushes voided by a change back to master", 3, 3, ROLE_MASTER, 5, 5,
+                  phase, seq + 800);
+      flush_round(q, "lone template flush acts before the change back", 0, 1, ROLE_MASTER, 6, 0,
+                  phase, seq + 1000);
+      flush_round(q, "lone template flush voided by the change back", 0, 1, ROLE_MASTER, 5, 1,
+                  phase, seq + 1200);
+    end
+    q.env.reg_write(REG_IRQ_EN, 32'd0);
+    q.env.expect_min[CNT_SYNC_TIMEOUT] = 38;
+    q.env.expect_min[CNT_ORPHAN_TEMPLATE] = 34;
+    q.env.expect_min[CNT_SYNC_FOLLOW_UP] = 8;
+    q.env.finish(1);
+  endtask
+
   task automatic run(
       string test, virtual gq_apb_vif apb, virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
       virtual gq_axis_vif #(.USER_W(RX_OUT_USER_W)) rx_out,
@@ -749,6 +1101,7 @@ package gq_frame_top_tests;
       "frm_age_flush_timing": t_age_flush_timing(q);
       "frm_slot_race": t_slot_race(q);
       "frm_one_beat": t_one_beat(q);
+      "frm_age_role_window": t_age_role_window(q);
       default: begin
         gq_report::error({"unknown test ", test});
         gq_report::finish(test);

@@ -70,6 +70,9 @@ package gq_port_model_pkg;
     logic         [63:0] corr;
     longint              written;
     gq_tmpl_model        tmpl;
+    // cycle in which its writing request was presented, and the last issue that chose it
+    longint              presented = -1;
+    longint              picked    = -NEVER;
   endclass
 
   // Expected event record and the fields that are checked
@@ -302,6 +305,10 @@ package gq_port_model_pkg;
       unknown_free_hi = -1;
       hold_next_template = 0;
       held_frame = null;
+      timed = 0;
+      timed_role_cycle.delete();
+      timed_role_value.delete();
+      timed_clear();
     endfunction
 
     function void count(gq_counter_e c);
@@ -457,6 +464,10 @@ package gq_port_model_pkg;
     endfunction
 
     function void age(longint now);
+      if (timed) begin
+        timed_advance(now);
+        return;
+      end
       if (!age_on()) return;
       for (int i = store.size() - 1; i >= 0; i--) begin
         if (now - store[i].written >= age_sure()) begin
@@ -473,6 +484,15 @@ package gq_port_model_pkg;
     endfunction
 
     function void set_role(gq_role_e role, longint now = 0);
+      if (timed) begin
+        if (role != cfg.role) begin
+          timed_advance(now);
+          timed_role_cycle.push_back(now);
+          timed_role_value.push_back(role);
+        end
+        cfg.role = role;
+        return;
+      end
       if (role != cfg.role) begin
         for (int i = 0; i < store.size(); i++) begin
           if (!role_owns(role, store[i].key.mcls)) begin
@@ -483,6 +503,153 @@ package gq_port_model_pkg;
         end
       end
       cfg.role = role;
+    endfunction
+
+    // Age-out logic cycle by cycle. It is exact only while the store serves no other request,
+    // with AGE_TICK = 1, and for entries that a role change made flushable.
+    bit timed = 0;
+    longint tpl_present_delay = -1;
+    gq_role_e timed_role0;
+    longint timed_role_cycle[$];
+    gq_role_e timed_role_value[$];
+    longint timed_upto = -1;
+    longint timed_last_issue = -NEVER;
+    logic [7:0] timed_limit;
+    logic [31:0] timed_tick;
+    bit timed_slip = 0;
+    longint timed_valid_issue[$];
+    longint timed_void_issue[$];
+    longint timed_out_lo[$];
+    longint timed_out_hi[$];
+    string timed_out_name[$];
+
+    function void timed_start(longint now);
+      if (store.size() != 0) note_ambiguous("exact age-out timing started with entries in the store");
+      timed = 1;
+      timed_role0 = cfg.role;
+      timed_role_cycle.delete();
+      timed_role_value.delete();
+      timed_upto = now - 4;
+      timed_last_issue = -NEVER;
+      timed_limit = cfg.age_limit;
+      timed_tick = cfg.age_tick;
+      timed_slip = 0;
+      timed_clear();
+    endfunction
+
+    // Forget the issues and outcomes of the last scenario
+    function void timed_clear();
+      timed_valid_issue.delete();
+      timed_void_issue.delete();
+      timed_out_lo.delete();
+      timed_out_hi.delete();
+      timed_out_name.delete();
+    endfunction
+
+    function gq_role_e role_at(longint c);
+      gq_role_e r = timed_role0;
+      foreach (timed_role_cycle[i]) if (timed_role_cycle[i] <= c) r = timed_role_value[i];
+      return r;
+    endfunction
+
+    function bit role_changes_in(longint first, longint last);
+      foreach (timed_role_cycle[i])
+      if (timed_role_cycle[i] >= first && timed_role_cycle[i] <= last) return 1;
+      return 0;
+    endfunction
+
+    // First issue cycle whose entry is chosen under the role of the latest change
+    function longint restart_of(longint t);
+      longint s = -NEVER + 1;
+      foreach (timed_role_cycle[i]) if (timed_role_cycle[i] + 2 <= t) s = timed_role_cycle[i] + 2;
+      return s;
+    endfunction
+
+    // An entry expires for the request issued p + AGE_LIMIT + 8 with a tick of one cycle, and a
+    // flush request acts no earlier than six cycles after the allocation issued in p + 1
+    function bit timed_aged(gq_entry_model e, longint t);
+      return age_on() && t >= e.presented + longint'(cfg.age_limit) + 8;
+    endfunction
+
+    function bit timed_flushable(gq_entry_model e, longint t, gq_role_e chooser);
+      return !role_owns(chooser, e.key.mcls) && t >= e.presented + 7;
+    endfunction
+
+    // Issue slot t: choose under the role of t - 2, void on a role change from t - 1 to t + 3
+    function void timed_issue(longint t);
+      longint start = restart_of(t);
+      gq_role_e chooser = role_at(t - 2);
+      gq_entry_model pick = null;
+      int at = -1;
+      bit aged;
+      string how;
+      foreach (store[i]) begin
+        gq_entry_model e = store[i];
+        if (e.presented < 0 || e.picked >= start) continue;
+        if (!timed_aged(e, t) && !timed_flushable(e, t, chooser)) continue;
+        if (pick == null || e.presented < pick.presented) begin
+          pick = e;
+          at   = i;
+        end
+      end
+      if (pick == null) begin
+        timed_slip = 0;
+        return;
+      end
+      aged = timed_aged(pick, t);
+      if (aged && cfg.age_tick != 1) note_ambiguous("age-out with AGE_TICK other than 1");
+      if (!aged && start < pick.presented + 7)
+        note_ambiguous("flush of an entry allocated after the role change");
+
+      // A restart can spend its first slot on an entry that one of the six requests before it
+      // freed, which delays the rest of the burst by one cycle
+      if (t == start)
+        foreach (timed_valid_issue[k])
+        if (timed_valid_issue[k] >= t - 6 && timed_valid_issue[k] < t) timed_slip = 1;
+      pick.picked = t;
+      timed_last_issue = t;
+      if (role_changes_in(t - 1, t + 3)) begin
+        if (timed_slip) note_ambiguous("role change within a burst that may have lost a slot");
+        timed_void_issue.push_back(t);
+        return;
+      end
+      timed_valid_issue.push_back(t);
+      timed_out_lo.push_back(t + 7);
+      timed_out_hi.push_back(t + 7 + timed_slip);
+      if (aged) how = "age-out";
+      else how = "flush";
+      timed_out_name.push_back($sformatf("%s seq %0d issued in %0d", how, pick.key.seq_id, t));
+      expire(pick, how, t + 7, t + 7 + timed_slip);
+      store.delete(at);
+    endfunction
+
+    // Settle every issue slot whose role window has been seen. A role change of cycle `now`
+    // is recorded after this call, so slots up to now - 4 are final.
+    function void timed_advance(longint now);
+      if (cfg.age_limit != timed_limit || cfg.age_tick != timed_tick) begin
+        if (store.size() != 0) note_ambiguous("age settings changed with entries in the store");
+        timed_limit = cfg.age_limit;
+        timed_tick  = cfg.age_tick;
+      end
+      for (longint t = timed_upto + 1; t <= now - 4; t++) timed_issue(t);
+      if (now - 4 > timed_upto) timed_upto = now - 4;
+    endfunction
+
+    // A source request next to age-out requests would move their issue slots
+    function void timed_request(longint presented, string what);
+      if (!timed) return;
+      if (presented < 0) begin
+        note_ambiguous({what, " with no known presentation cycle"});
+        return;
+      end
+      if (timed_last_issue >= presented - 8 || role_changes_in(presented - 12, presented + 8))
+        note_ambiguous({what, " next to age-out or flush requests"});
+      foreach (store[i]) begin
+        gq_entry_model e = store[i];
+        bit due = age_on() && e.presented + longint'(cfg.age_limit) + 8 <= presented + 8;
+        if (due || !role_owns(cfg.role, e.key.mcls))
+          note_ambiguous({what, " while an entry waits for its age-out or flush"});
+      end
     endfunction
 
     function int find(gq_key_t key);
@@ -535,10 +702,11 @@ package gq_port_model_pkg;
 
     // Store requests
     function void ts_insert(gq_key_t key, bit ts_valid, logic [3:0] epoch, gq_ts_t ts,
-                            logic [63:0] corr, longint now);
+                            logic [63:0] corr, longint now, longint presented = -1);
       int i;
       gq_entry_model e;
       age(now);
+      timed_request(presented, "timestamp insert");
       if (!ts_valid) begin
         e = new();
         e.key = key;
@@ -564,6 +732,7 @@ package gq_port_model_pkg;
           e.epoch = epoch;
           e.corr = corr;
           e.written = now;
+          e.presented = presented;
         end
         return;
       end
@@ -584,13 +753,16 @@ package gq_port_model_pkg;
       e.ts = ts;
       e.corr = corr;
       e.written = now;
+      e.presented = presented;
       store.push_back(e);
     endfunction
 
     function void template_req(gq_tmpl_model t, longint now);
       int i;
       gq_entry_model e;
+      longint presented = (tpl_present_delay >= 0) ? now + tpl_present_delay : -1;
       age(now);
+      timed_request(presented, "template");
       i = find(t.key);
       if (i >= 0) begin
         if (in_age_window(store[i], now)) note_ambiguous("template on an ageing entry");
@@ -606,6 +778,7 @@ package gq_port_model_pkg;
           slot_release(e.tmpl, now, now + STORE_PATH_MAX);
           e.tmpl = t;
           e.written = now;
+          e.presented = presented;
           t.stored_at = now;
         end
         return;
@@ -622,6 +795,7 @@ package gq_port_model_pkg;
       e.is_tmpl = 1;
       e.tmpl = t;
       e.written = now;
+      e.presented = presented;
       t.stored_at = now;
       store.push_back(e);
     endfunction
@@ -629,6 +803,7 @@ package gq_port_model_pkg;
     function void lookup(gq_key_t key, longint now);
       int i;
       age(now);
+      timed_request(now, "lookup");
       i = find(key);
       if (i >= 0 && !store[i].is_tmpl) begin
         if (in_age_window(store[i], now)) note_ambiguous("lookup on an ageing entry");
@@ -740,12 +915,12 @@ package gq_port_model_pkg;
         MSG_SYNC:
         if (from_parent) begin
           k.mcls = CLS_SYNC_RX;
-          ts_insert(k, 1'b1, r.epoch, r.ts, p.corr, now);
+          ts_insert(k, 1'b1, r.epoch, r.ts, p.corr, now, now);
         end
         MSG_DELAY_REQ:
         if (cfg.role == ROLE_MASTER) begin
           k.mcls = CLS_DREQ_RX;
-          ts_insert(k, 1'b1, r.epoch, r.ts, p.corr, now);
+          ts_insert(k, 1'b1, r.epoch, r.ts, p.corr, now, now);
         end
         MSG_FOLLOW_UP:
         if (from_parent) begin
@@ -903,7 +1078,7 @@ package gq_port_model_pkg;
         k.port_id = p.src_port;
         k.seq_id = p.seq;
         if (cfg.role == ROLE_MASTER && cfg.hw_fup_en) begin
-          ts_insert(k, tod.valid, tod.epoch, t, p.corr, now);
+          ts_insert(k, tod.valid, tod.epoch, t, p.corr, now, now + CAPTURE_LAT + 1);
         end else begin
           tx_ts_event(p, tod, t);
           count(CNT_SYNC_TX_TIMESTAMP);
@@ -917,7 +1092,7 @@ package gq_port_model_pkg;
         k.domain = p.domain;
         k.port_id = p.src_port;
         k.seq_id = p.seq;
-        ts_insert(k, 1'b1, tod.epoch, t, p.corr, now);
+        ts_insert(k, 1'b1, tod.epoch, t, p.corr, now, now + CAPTURE_LAT + 1);
       end
       if (x.ts_req && !ts_event_done) tx_ts_event(p, tod, t);
     endfunction

@@ -335,11 +335,19 @@ slack than the full store would have (about 180 ps more in synthesis).
 
 Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
 them, reports them as known, and does not fail on them. In this version it
-is empty.
+lists `frm_age_role_window`.
 
 - Release: this version is not a release. Four of the seven units (gq_rx,
   gq_tx, gq_regs and gq_match at its reduced size) have not been laid out
   (see Place and route), so `make pnr` does not yet pass for every unit.
+- `frm_age_role_window` fails. When a role change voids the age-out or flush
+  request that the match store issued for an entry in cycle i, the store
+  issues the next request for that entry in cycle i + 6, so the entry leaves
+  in cycle i + 13. The specification puts the first flush outcome after a
+  change in cycle r in cycle r + 9 when no other request waits, and the
+  flushes after it in consecutive cycles, which is earlier for a request
+  issued from r - 3 to r + 1. Whether the specification or the store changes
+  is still open.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
