@@ -926,7 +926,10 @@ requests. The age-out logic chooses an entry from the state of a few cycles
 earlier, and the request acts only on the entry it was chosen for. It does
 nothing, and its issue slot shows no outcome, when one of the six requests
 issued just before it frees or renews that entry, or when the role or the age
-configuration changes in between. A renewal does not stop a flush.
+configuration changes in between. A renewal does not stop a flush. The age-out
+logic does not choose an entry while a request for it is in flight, so after
+a request for an entry issues in cycle i, the next request for the same entry
+issues in cycle i + 6 or later.
 
 Take an entry written by a request presented in cycle p to an idle
 store. Its age-out outcome appears in a cycle between p + (``AGE_LIMIT`` - 1)
@@ -944,7 +947,9 @@ whether it was written before or after the role changed. After a change of
 other request waits, and the others follow as age-out outcomes do. An
 age-out or flush request issued in cycle i does nothing when the role changes
 in any cycle from i - 1 to i + 3, because its entry was chosen under the role
-of cycle i - 2. A flush request also does nothing when one of the six
+of cycle i - 2. Its entry is chosen again for an issue in cycle i + 6 at the
+earliest, so it leaves in cycle i + 13 or later, even where the first flush
+outcome would otherwise come in r + 9. A flush request also does nothing when one of the six
 requests issued just before it freed its entry, even when the entry was
 allocated again in between. It still takes its issue slot and counts as an
 age-out request issued ahead of every waiting entry, so the first outcome then

@@ -585,7 +585,7 @@ package gq_port_model_pkg;
       string how;
       foreach (store[i]) begin
         gq_entry_model e = store[i];
-        if (e.presented < 0 || e.picked >= start) continue;
+        if (e.presented < 0 || e.picked >= start || t < e.picked + 6) continue;
         if (!timed_aged(e, t) && !timed_flushable(e, t, chooser)) continue;
         if (pick == null || e.presented < pick.presented) begin
           pick = e;
