@@ -9,19 +9,54 @@ CHK_F := rtl/gq_ptp_chk.f
 TB_ORDER := $(if $(wildcard dv/tb/tb_order.f),$(shell cat dv/tb/tb_order.f))
 COVERAGE ?= 1
 COV_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
-TB_SRC := $(TB_ORDER) $(if $(filter 1,$(COVERAGE)),$(shell cat dv/coverage/cover.f))
+COV_SRC := $(if $(filter 1,$(COVERAGE)),$(shell cat dv/coverage/cover.f))
 SIM_EXTRA ?=
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique $(COV_FLAGS) $(SIM_EXTRA)
-# Compile without optimization the harnesses whose tests run for seconds in all, because
-# their C++ takes minutes to optimize
+SIM_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique \
+  --output-groups $(JOBS) $(COV_FLAGS) $(SIM_EXTRA)
+# Compile the C++ at -O1, which builds in about half the time of Verilator's default -Os and
+# runs about twice as fast. Compile without optimization the harnesses whose tests run for
+# seconds in all.
+SIM_OPT ?= -O1
 SIM_UNOPTIMIZED ?= gq_regs_unit_tb
-SIM_CONFIG := $(SIM_FLAGS) $(TB_SRC) unoptimized: $(SIM_UNOPTIMIZED)
+SIM_CONFIG := $(SIM_FLAGS) $(TB_ORDER) $(COV_SRC) C++: $(SIM_OPT) unoptimized: $(SIM_UNOPTIMIZED)
+$(foreach h,$(SIM_UNOPTIMIZED),$(eval SIM_OPT_$(h) := -O0))
 HARNESSES := gq_tb_single $(if $(wildcard dv/tb/gq_tb_system.sv),gq_tb_system) $(basename $(notdir $(wildcard dv/tb/*_unit_tb.sv)))
 SIM_DEPS := $(shell cat $(RTL_F) $(CHK_F) 2>/dev/null) $(wildcard dv/tb/*.sv) $(RTL_F) $(CHK_F)
 
-.PHONY: all lint test elab mutants sim clean FORCE
+# Jobs of a parent make share its pool, and a make run alone opens a pool of $(JOBS)
+POOL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+# Cache compiled objects inside the build, so that the harnesses compile the Verilator
+# runtime once
+ifneq ($(shell command -v ccache),)
+OBJCACHE ?= ccache
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
+# Testbench files of harness $(1): dv/tb/tb_order.f up to the last file that declares a name
+# the harness uses. Each file there depends only on those before it.
+tb_files = $(wordlist 1,$(shell awk 'FNR == 1 { file++ } \
+  file == 1 { gsub(/[^A-Za-z0-9_]+/, " "); for (i = 1; i <= NF; i++) used[$$i] = 1; next } \
+  match($$0, /^[ \t]*(package|interface|module|class)[ \t]+[A-Za-z0-9_]+/) { \
+    n = split(substr($$0, RSTART, RLENGTH), word, /[ \t]+/); if (word[n] in used) last = file - 1 } \
+  END { print last + 0 }' dv/tb/$(1).sv $(TB_ORDER)),$(TB_ORDER))
+
+# Tests in run order, longest expected first, as key:harness
+TEST_ORDER := $(shell bash dv/scripts/run_tests.sh $(BUILD) order)
+TEST_RUNS := $(foreach test,$(TEST_ORDER),run-$(firstword $(subst :, ,$(test))))
+
+.PHONY: all check check-all check-coverage lint test test-start test-runs test-report test-times elab mutants sim clean FORCE \
+  $(TEST_RUNS)
 
 all: lint test elab
+
+# Run every check of CI in one pool of jobs. The tests of each harness start when it is
+# built, and the other checks fill the pool around them.
+check:
+	+@$(MAKE) --no-print-directory $(POOL) -k check-all
+
+check-all: lint test-report elab formal check-coverage mutants
 
 # Lint every shipped build with Verilator and slang
 lint:
@@ -33,7 +68,8 @@ lint:
 	slang --top gq_ptp_top -f $(RTL_F) -f $(CHK_F)
 
 # Build the simulation harnesses, with coverage unless COVERAGE=0
-sim: $(foreach h,$(HARNESSES),$(BUILD)/sim/$(h).stamp)
+sim:
+	+@$(MAKE) --no-print-directory $(POOL) $(foreach h,$(HARNESSES),$(BUILD)/sim/$(h).stamp)
 
 # Rewrite the build options only when they change, so that a change rebuilds every harness
 $(BUILD)/sim/config.txt: FORCE
@@ -42,19 +78,41 @@ $(BUILD)/sim/config.txt: FORCE
 
 FORCE:
 
+# Verilate, then compile the C++ with the jobs of the pool
 $(BUILD)/sim/%.stamp: $(SIM_DEPS) $(BUILD)/sim/config.txt
 	@mkdir -p $(BUILD)/sim
 	@echo "sim: building $*"
-	@TIMEFORMAT="sim: built $* in %0R s, %0U s user and %0S s system time"; \
-	  time { $(VERILATOR) $(SIM_FLAGS) $(if $(filter $*,$(SIM_UNOPTIMIZED)),-CFLAGS -O0) \
-	  -f $(RTL_F) -f $(CHK_F) $(TB_SRC) dv/tb/$*.sv \
-	  --top-module $* -Mdir $(BUILD)/sim/$* -j $(JOBS) > $(BUILD)/sim/$*.build.txt 2>&1 \
+	@TIMEFORMAT="sim: verilated $* in %0R s, %0U s user and %0S s system time"; \
+	  time { $(VERILATOR) $(SIM_FLAGS) -f $(RTL_F) -f $(CHK_F) $(call tb_files,$*) $(COV_SRC) dv/tb/$*.sv \
+	  --top-module $* -Mdir $(BUILD)/sim/$* > $(BUILD)/sim/$*.build.txt 2>&1 \
+	  || { tail -40 $(BUILD)/sim/$*.build.txt; exit 1; }; } 2>&1
+	+@TIMEFORMAT="sim: compiled $* in %0R s, %0U s user and %0S s system time"; \
+	  time { $(MAKE) --no-print-directory -C $(BUILD)/sim/$* -f V$*.mk $(POOL) \
+	  OPT_FAST=$(or $(SIM_OPT_$*),$(SIM_OPT)) OPT_GLOBAL=$(or $(SIM_OPT_$*),$(SIM_OPT)) >> $(BUILD)/sim/$*.build.txt 2>&1 \
 	  || { tail -40 $(BUILD)/sim/$*.build.txt; exit 1; }; } 2>&1
 	@touch $@
 
-# Run every listed test
-test: sim
-	bash dv/scripts/run_tests.sh $(BUILD)
+# Run every listed test, each as soon as its harness is built, then the C header test
+test:
+	+@$(MAKE) --no-print-directory $(POOL) test-report
+
+test-start:
+	@bash dv/scripts/run_tests.sh $(BUILD) start
+	@echo "running $(words $(TEST_RUNS)) simulation tests, longest expected first"
+
+$(foreach test,$(TEST_ORDER),$(eval run-$(subst :,: $(BUILD)/sim/,$(test)).stamp))
+
+$(TEST_RUNS): test-start
+	@bash dv/scripts/run_tests.sh $(BUILD) one $(@:run-%=%)
+
+test-runs: $(TEST_RUNS)
+
+test-report: test-runs
+	@bash dv/scripts/run_tests.sh $(BUILD) report
+
+# Write the expected run times of the tests from the last run
+test-times:
+	bash dv/scripts/test_times.sh $(BUILD) > dv/tests/test_times.txt
 
 # Elaborate with Yosys and look for latches, loops, undriven and multiply driven nets
 elab:
@@ -62,7 +120,7 @@ elab:
 
 # Run the planted test bugs of the mutant table
 mutants:
-	bash dv/mutants/run_mutants.sh $(BUILD)
+	+bash dv/mutants/run_mutants.sh $(BUILD)
 
 clean:
 	rm -rf $(BUILD)
@@ -142,32 +200,41 @@ synth-gl:
 coverage: sim
 	bash dv/scripts/coverage.sh $(BUILD)
 
-# Prove the formal properties with SymbiYosys, each task of each formal/*.sby as one run.
-# The match store runs start first because they take longest. Each run prints its kind, its
-# result, its wall time and the processor time that SymbiYosys reports for it.
+check-coverage: test-runs
+	bash dv/scripts/coverage.sh $(BUILD)
+
+# Prove the formal properties with SymbiYosys, each task of each formal/*.sby as one job of
+# the pool. The match store runs start first because they take longest. Each run prints its
+# kind, its result, its wall time and the processor time that SymbiYosys reports for it.
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_JOBS ?= $(JOBS)
 FORMAL_FIRST = formal/gq_match.sby formal/gq_match_full.sby formal/gq_match_order.sby
 FORMAL_SBY = $(filter $(FORMAL_FIRST),$(wildcard formal/*.sby)) \
   $(filter-out $(FORMAL_FIRST),$(wildcard formal/*.sby))
+FORMAL_RUNS ?=
 
-.PHONY: formal
+.PHONY: formal formal-runs $(addprefix formal-run-,$(FORMAL_RUNS))
 
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
 	@for f in $(FORMAL_SBY); do tasks=$$(sby --dumptasks $$f); \
 	  test -n "$$tasks" || { echo "formal: $$f names no task" >&2; exit 1; }; \
 	  for t in $$tasks; do echo "$$(basename $$f .sby) $$t"; done; done > $(FORMAL_DIR)/runs.txt
-	@echo "formal: $$(wc -l < $(FORMAL_DIR)/runs.txt) runs, $(FORMAL_JOBS) at a time, in $(FORMAL_DIR)"
-	@xargs -P $(FORMAL_JOBS) -L 1 bash -c 'start=$$SECONDS; dir=$(FORMAL_DIR)/$$0_$$1; \
-	  sby -f -d $$dir formal/$$0.sby $$1 > $$dir.txt 2>&1; \
-	  kind="$$(sed -n "s/^mode //p" $$dir/config.sby 2>/dev/null) depth $$(sed -n "s/^depth //p" $$dir/config.sby 2>/dev/null)"; \
-	  cpu=$$(sed -n "s/.*Elapsed process time.*(\([0-9]*\)).*/\1/p" $$dir.txt); \
-	  result=$$(cut -d " " -f 1 $$dir/status 2>/dev/null || echo ERROR); \
-	  echo "formal: $$0 $$1 ($$kind) $$result in $$((SECONDS - start)) s, $${cpu:-?} s processor"' \
-	  < $(FORMAL_DIR)/runs.txt
+	@echo "formal: $$(wc -l < $(FORMAL_DIR)/runs.txt) runs, $(if $(findstring jobserver,$(MAKEFLAGS)),in the jobs of make,$(FORMAL_JOBS) at a time), in $(FORMAL_DIR)"
+	+@$(MAKE) --no-print-directory $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) formal-runs \
+	  FORMAL_RUNS="$$(tr ' ' . < $(FORMAL_DIR)/runs.txt)"
 	@pass=0; fail=0; while read -r name task; do \
 	  if grep -q "^PASS" $(FORMAL_DIR)/$${name}_$$task/status 2>/dev/null; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); echo "formal: $$name $$task did not pass, see $(FORMAL_DIR)/$${name}_$$task.txt"; fi; \
 	done < $(FORMAL_DIR)/runs.txt; \
 	echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+formal-runs: $(addprefix formal-run-,$(FORMAL_RUNS))
+
+$(addprefix formal-run-,$(FORMAL_RUNS)):
+	@run=$(@:formal-run-%=%); name=$${run%%.*}; task=$${run#*.}; start=$$SECONDS; dir=$(FORMAL_DIR)/$${name}_$$task; \
+	  sby -f -d $$dir formal/$$name.sby $$task > $$dir.txt 2>&1; \
+	  kind="$$(sed -n "s/^mode //p" $$dir/config.sby 2>/dev/null) depth $$(sed -n "s/^depth //p" $$dir/config.sby 2>/dev/null)"; \
+	  cpu=$$(sed -n "s/.*Elapsed process time.*(\([0-9]*\)).*/\1/p" $$dir.txt); \
+	  result=$$(cut -d " " -f 1 $$dir/status 2>/dev/null || echo ERROR); \
+	  echo "formal: $$name $$task ($$kind) $$result in $$((SECONDS - start)) s, $${cpu:-?} s processor"

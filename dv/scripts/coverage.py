@@ -140,6 +140,8 @@ def main():
         if entry:
             entry["used"] = True
             excluded_count[1] += 1
+            if count:
+                entry["hit"].append(line)
             continue
         unit = totals[unit_of(path)]
         unit[3] += 1
@@ -202,13 +204,18 @@ def main():
             report.write(f"  {name}\n")
     print(f"uncovered lines and branches per file: {args.report}")
 
+    # Fail on a stale exclusion, so that the table follows the RTL
     for entry in exclusions:
         if not entry["used"]:
-            print(f"warning: {entry['where']}: exclusion matches no coverage point")
+            errors.append(f"{entry['where']}: stale exclusion, {entry['file']} "
+                          f"{entry['first']}-{entry['last']} matches no coverage point")
         if entry["hit"]:
-            print(f"warning: {entry['where']}: excluded lines {ranges(entry['hit'])} are covered")
+            errors.append(f"{entry['where']}: stale exclusion, the tests hit its lines "
+                          f"{ranges(set(entry['hit']))} of {entry['file']}")
     for error in errors:
         print(f"error: {error}")
+    if errors:
+        print(f"coverage: correct or remove the entries of {args.exclusions} named above")
 
     ok = not errors and not missed and line_pct >= args.target and branch_pct >= args.target
     if line_pct < args.target or branch_pct < args.target:
