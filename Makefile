@@ -46,7 +46,7 @@ tb_files = $(wordlist 1,$(shell awk 'FNR == 1 { file++ } \
 TEST_ORDER := $(shell bash dv/scripts/run_tests.sh $(BUILD) order)
 TEST_RUNS := $(foreach test,$(TEST_ORDER),run-$(firstword $(subst :, ,$(test))))
 
-.PHONY: all check check-all check-coverage lint test test-start test-runs test-report test-times elab mutants sim clean FORCE \
+.PHONY: all check check-all check-coverage check-formal check-mutants lint test test-start test-runs test-report test-times elab mutants sim clean FORCE \
   $(TEST_RUNS)
 
 all: lint test elab
@@ -56,7 +56,13 @@ all: lint test elab
 check:
 	+@$(MAKE) --no-print-directory $(POOL) -k check-all
 
-check-all: lint test-report elab formal check-coverage mutants
+check-all: lint test-report elab check-formal check-coverage check-mutants
+
+# Start the proofs and the mutants only when every harness is built. Their own makes take
+# jobs from the pool as fast as the tests do, so they would otherwise hold it while the
+# harnesses of the longest tests wait.
+check-formal check-mutants: check-%: | $(foreach h,$(HARNESSES),$(BUILD)/sim/$(h).stamp)
+	+@$(MAKE) --no-print-directory $*
 
 # Lint every shipped build with Verilator and slang
 lint:
