@@ -102,7 +102,7 @@ $(BUILD)/sim/%.stamp: $(SIM_DEPS) $(BUILD)/sim/config.txt
 test:
 	+@$(MAKE) --no-print-directory $(POOL) test-report
 
-test-start:
+test-start: $(BUILD)/sim/config.txt
 	@bash dv/scripts/run_tests.sh $(BUILD) start
 	@echo "running $(words $(TEST_RUNS)) simulation tests, longest expected first"
 

@@ -6,13 +6,18 @@ logs=$build/logs
 data=$build/cov/dat
 start=$(date +%s)
 
-# Run the tests here unless make test ran them on this instrumented build
+# Run the tests here unless make test ran every one of them on this instrumented build
 fresh=1
 grep -q -- --coverage-line "$build/sim/config.txt" 2> /dev/null || fresh=0
 cmp -s "$build/sim/config.txt" "$logs/config.txt" || fresh=0
-for stamp in "$build"/sim/*.stamp; do
-  harness=$(basename "$stamp" .stamp)
-  [[ -x $build/sim/$harness/V$harness && ! $stamp -nt $logs/config.txt ]] || fresh=0
+for list in dv/tests/*_tests.txt; do
+  while read -r harness test args; do
+    [[ -z ${harness:-} || $harness == \#* ]] && continue
+    key=$test
+    [[ ${args:-} =~ \+SEED=([0-9]+) ]] && key=${test}_s${BASH_REMATCH[1]}
+    stamp=$build/sim/$harness.stamp
+    [[ -x $build/sim/$harness/V$harness && -f $logs/$key.verdict && ! $stamp -nt $logs/$key.verdict ]] || fresh=0
+  done < "$list"
 done
 if [[ $fresh == 0 ]]; then
   echo "coverage: no run of make test on this instrumented build, running the tests"
