@@ -590,8 +590,11 @@ adds nothing, so the figures describe the passing suite only. The target fails
 when a test that passed left no data file. When the harnesses were built
 without coverage (``make test COVERAGE=0``) or rebuilt after the last
 ``make test``, it runs the tests itself before the merge. Every verdict still
-comes from ``make test``, and ``make test`` runs the longest tests of the
-previous run in the same build folder first.
+comes from ``make test``. ``make test`` starts the tests of each harness as
+soon as that harness is built, longest first by the times of the previous run
+in the same build folder or else by ``dv/tests/test_times.txt``, and a test
+that neither lists starts before all of them. ``make test-times`` rewrites
+that table from the last run.
 
 The figures cover the files under ``rtl/`` except the checker modules
 (``*_chk.sv``) and the bind files, which belong to the testbench side. Line
@@ -618,9 +621,17 @@ Code that cannot run in simulation is excluded in
 ``dv/coverage/exclusions.txt``, one line per range: the file, the first and
 last line, and the reason. Constant functions that only size a module at
 elaboration and an unreachable ``default`` are the typical cases. A range that
-no longer matches any instrumented line, or whose lines are hit, is reported
-as a warning, so you should update the table when the RTL moves. Code is never
-excluded because a test is missing.
+no longer matches any instrumented line, or whose lines are hit, fails ``make
+coverage`` with its line in the table, so the table must follow the RTL when it
+moves. Code is never excluded because a test is missing.
+
+Note that Verilator counts a line from time zero, before the first reset. A
+combinational decoder of a register that starts at random therefore hits its
+unreachable arms before reset in some tests, and such lines count as hit and
+are not excluded. The ``default`` of the op case in ``gq_match.sv``, the
+``COND_Z`` and ``COND_NZ`` arms and the ``default`` of the state case in
+``gq_servo_seq.sv`` are hit only in this way. With zeros as the initial state
+(``+verilator+rand+reset+0``) the same tests do not hit them.
 
 Cover points
 ~~~~~~~~~~~~
@@ -717,7 +728,8 @@ Formal
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``. Every task of
 every ``.sby`` file is one run, ``FORMAL_JOBS`` runs (the number of cores by
-default) go at a time, and the work folders are placed in ``build/formal``. The target prints one line per run and then
+default) go at a time, or as many as the job pool of ``make check`` allows, and
+the work folders are placed in ``build/formal``. The target prints one line per run and then
 ``N passed, N failed``. It fails when a run ends in anything but a pass, so a
 counterexample, an induction that does not close, a time-out and a missing
 tool all count as failures. A ``.sby`` file that names no task fails the
