@@ -13,9 +13,10 @@ COV_SRC := $(if $(filter 1,$(COVERAGE)),$(shell cat dv/coverage/cover.f))
 SIM_EXTRA ?=
 SIM_FLAGS := --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique \
   --output-groups $(JOBS) $(COV_FLAGS) $(SIM_EXTRA)
-# Compile the C++ at -O1, which builds in about half the time of Verilator's default -Os and
-# runs about twice as fast. Compile without optimization the harnesses whose tests run for
-# seconds in all.
+# Compile the C++ at -O1 rather than at Verilator's default -Os. The system harness compiles
+# in less than half the processor time, the match unit tests run twice as fast and the
+# top-level tests about 10% faster. Compile without optimization the harnesses whose tests
+# run for seconds in all.
 SIM_OPT ?= -O1
 SIM_UNOPTIMIZED ?= gq_regs_unit_tb
 SIM_CONFIG := $(SIM_FLAGS) $(TB_ORDER) $(COV_SRC) C++: $(SIM_OPT) unoptimized: $(SIM_UNOPTIMIZED)
@@ -118,7 +119,8 @@ test-report: test-runs
 
 # Write the expected run times of the tests from the last run
 test-times:
-	bash dv/scripts/test_times.sh $(BUILD) > dv/tests/test_times.txt
+	bash dv/scripts/test_times.sh $(BUILD) > $(BUILD)/test_times.txt
+	mv $(BUILD)/test_times.txt dv/tests/test_times.txt
 
 # Elaborate with Yosys and look for latches, loops, undriven and multiply driven nets
 elab:
