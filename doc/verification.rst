@@ -630,8 +630,9 @@ combinational decoder of a register that starts at random therefore hits its
 unreachable arms before reset in some tests, and such lines count as hit and
 are not excluded. The ``default`` of the op case in ``gq_match.sv``, the
 ``COND_Z`` and ``COND_NZ`` arms and the ``default`` of the state case in
-``gq_servo_seq.sv`` are hit only in this way. With zeros as the initial state
-(``+verilator+rand+reset+0``) the same tests do not hit them.
+``gq_servo_seq.sv`` are hit only in this way. Six tests of three harnesses
+that hit them were run again with zeros as the initial state
+(``+verilator+rand+reset+0``), and none of them hit these lines then.
 
 Cover points
 ~~~~~~~~~~~~
