@@ -399,8 +399,8 @@ smaller than half the frequency word, so that time never runs backward.
 Commands are applied in the order received, each exactly once, so commands
 in consecutive cycles act on consecutive words. When a set-time and a step
 arrive in one cycle, only the set-time acts, and a slew in the same cycle as
-a set-time or a step is dropped. A set-time or a step does not end a running
-slew.
+a set-time or a step is dropped. An increment acts on its word together with
+any of them. A set-time or a step does not end a running slew.
 
 Epochs
 ~~~~~~

@@ -172,7 +172,8 @@ checks. *Not checked* marks an item that no test checks.
    * - Nanosecond rollover at 10^9 during a phase step (corner case)
      - ``tod_step_rollover``
    * - Software and servo commands in the same cycle
-     - ``lock_cmd_meet`` (``tod_cmd_priority`` for software commands under
+     - ``lock_cmd_pairs`` (every pair of a software and a servo command),
+       ``lock_cmd_meet`` (``tod_cmd_priority`` for software commands under
        ``servo_en`` alone)
    * - Epoch of every set-time and step, set-time epoch of an invalid
        instance
@@ -229,7 +230,8 @@ checks. *Not checked* marks an item that no test checks.
        on ``tx_out``; domain, parent and port identity read ``PARSE_LAT``
        cycles, and role and ``servo_en`` ``D_RX`` cycles, after the last
        beat on ``rx_in``
-     - ``frm_capture_read`` (egress), ``frm_capture_read_rx`` (ingress)
+     - ``frm_capture_read`` (egress), ``frm_capture_read_rx`` (ingress),
+       ``frm_role_read_rx`` (the ingress role for every event message)
    * - Store outcomes: allocate, complete, duplicate timestamp and template,
        store full, insert without valid time, lookup hit and miss
      - ``frm_template_order``, ``frm_full``, ``frm_tmpl_drop``,
@@ -242,6 +244,9 @@ checks. *Not checked* marks an item that no test checks.
    * - Age-out and flush timing bounds, flush that finds its entry reused
      - ``frm_age_flush_timing`` (``match_age``, ``match_role_flush``,
        ``match_flush_rate`` and ``match_stale_flush`` in the unit bench)
+   * - Age-out and flush requests issued next to a role change, and the
+       next request for the same entry
+     - ``frm_age_role_window``
    * - Store arbiter order, FIFO bound, outcome 7 cycles after issue
      - unit only (``match_arbiter``, ``match_fifo_bound``, formal
        ``gq_match_arb`` and ``gq_match``)
@@ -296,8 +301,9 @@ checks. *Not checked* marks an item that no test checks.
        (``store_full``, ``template_drop``, ``rx_overflow``,
        ``evq_overflow``)
    * - Several increments of one counter in one cycle, read latency
-     - ``frm_evq_full`` (``CNT_EVQ_DROP``), other counters unit only
-       (``regs_unit_counters``, formal ``gq_regs``)
+     - ``frm_evq_full`` (``CNT_EVQ_DROP``), ``frm_count_double``
+       (``CNT_TEMPLATE_DROP``); no other counter has two sources
+       (``regs_unit_counters`` and formal ``gq_regs`` for every counter)
    * - Counter wrap at 2^32
      - formal ``gq_regs`` only (no register presets or clears a counter, so
        no simulation reaches the wrap)
@@ -413,6 +419,19 @@ specification when a software command acts on the same word.
        until the words meet, and the test fails unless each case met once.
        ``STEP_THRESHOLD`` is 0 for the Syncs of the step case, so that a
        tracking sample steps and its increment shows on the bus.
+   * - ``lock_cmd_pairs``
+     - Every pair of a software command (set-time, and the step, slew and
+       increment that ``servo_en`` ignores) and a servo command (step, slew,
+       increment) on one bus word, 12 pairs. The slave starts 2.5 us off at
+       40 ppm. When a Follow_Up arrives, the exact model gives the Sync's
+       commands, and the test writes a train of ignored step, slew and
+       increment commands, one every other word, over 56 words on either
+       side of the word that the last sample of the same kind predicts,
+       with a set-time on that word. Tracking slews come first, then
+       tracking steps with ``STEP_THRESHOLD`` 0. The servo issues its
+       increment with each step or slew, so one word can meet two pairs,
+       and a pair counts only where its servo command changes the word. The
+       test fails unless every pair met. All 12 met within 14 Syncs.
    * - ``lock_reject_limit``
      - ``REJECT_LIMIT`` 3 and three Follow_Ups 250 ns off in a row after
        lock. The third rejected sample restarts the filter, and the next one
@@ -456,10 +475,56 @@ and 10 with the port model at the bit positions of the record table,
 timeouts and reports without valid time included, and checks that
 ``gq_event_t`` places its fields there.
 
-``CNT_TEMPLATE_DROP`` is also incremented by two units (the engine and the
-store), but the specification gives no latency from ``tx_in`` to the engine,
-so no top-level test can place both increments in one cycle. The counters
-cannot be preset, so the wrap at 2^32 needs a unit or formal check.
+``frm_count_double`` makes the engine and the store increment
+``CNT_TEMPLATE_DROP`` in one cycle. The specification gives no latency from
+``tx_in`` to the engine, but the latency is fixed for one frame shape, so the
+test fills the store with 64 Syncs and sends pairs of two-beat Follow_Up
+templates of one shape. The first template of a pair finds the store full and
+is dropped by the store, and the second is aborted and dropped by the engine,
+with its last beat 2 to 20 cycles after the first one's. A second sweep holds
+15 slots with early templates, so that the first template takes the last slot
+and the second, 2 to 10 cycles behind it, finds none. Every offset runs twice,
+after a lone drop of each source, so that the event queue breaks a tie each
+way, and ``CNT_TEMPLATE_DROP`` is read every other cycle on opposite phases in
+the two runs, so that the reads place each increment in its cycle. The test
+requires two counts and two records for every pair, one latency for each
+source throughout, the two drops in one cycle at exactly one offset, and at
+least two offsets on each side where they fall apart. The drops meet at
+offset 8 in both sweeps. No other counter but ``CNT_EVQ_DROP`` has two
+sources. The counters cannot be preset, so the wrap at 2^32 needs a unit or
+formal check.
+
+``frm_role_read_rx`` changes the role so that the new value takes effect in
+L + 3, L + 4 and L + 5 for a frame whose last beat is on ``rx_in`` in cycle L,
+for Sync, Follow_Up and Delay_Resp (issued in slave role) and Delay_Req
+(issued in master role), from the issuing role to each of the other three and
+back, with ``servo_en`` set. That gives 72 cases. A lookup that leaves slave
+for master or disabled finds a stored Sync or Delay_Req, so an issued lookup
+shows as a ``CNT_MATCH_*`` count and one that is not issued as a timeout
+record when the change flushes the entry. Other lookups show as one more
+``CNT_ORPHAN``, and inserts as flush records after the test writes the
+disabled role at the end of each case. The test fails unless all 72 cases ran,
+24 in each landing cycle.
+
+``frm_age_role_window`` sets ``AGE_TICK`` to 1, so that the bounds of the
+specification fix the cycle of every age-out. One Sync timestamp or one early
+Follow_Up template at a time, with ``AGE_LIMIT`` 24, is made to issue its
+age-out request at every offset from r - 4 to r + 2 of a role change in cycle
+r, from master to passive, slave or disabled, and two more rounds write
+``CTRL`` next to an age-out without changing the role. With ``AGE_LIMIT`` 130,
+up to six entries are flushed one per cycle after a change to passive, and a
+second change lands 2 to 14 cycles later (to disabled, to slave, and back to
+master). Back in master, a template whose flush was voided must give its fill
+frame, and one that was flushed gives none. The port model issues the
+age-out requests cycle by cycle, chooses each under the role of two cycles
+before its issue, voids it on a change within i - 1 to i + 3, and chooses the
+same entry again no earlier than six cycles after its last issue. The test
+reads ``EVQ_STATUS`` every other cycle, each scenario twice with the reads
+shifted by a cycle, and compares every record, counter and fill frame, and
+the cycle of every outcome, with the model. The latency from a template's
+last beat to its store request is not given by the specification, so the test
+measures it (4 cycles) from an early template's age-out and checks it in
+every control round.
 
 Each new test was run against a copy of the testbench or the RTL with one
 fault, and fails on it:
