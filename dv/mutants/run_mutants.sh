@@ -230,8 +230,15 @@ for harness in $(cut -f1 "$work/rows.txt" | awk '!seen[$0]++'); do
         [[ -n $seed ]] && key=${test}_s$seed
         time=$(cut -d' ' -f1 "$build/logs/$key.time" 2>/dev/null)
         echo "${time:-999999} $test"
-      done | sort -s -n -k1,1 | head -1 | cut -d' ' -f2)
-  [[ -n $control ]] && job schema "$harness" control "$control" >> "$work/runs.txt"
+      done | sort -s -n -k1,1 | head -1)
+  if [[ -n $control ]]; then
+    if [[ $control == 999999* ]]; then
+      echo "mutants: control of $harness is ${control#* }, the first row's test, because make test left no times"
+    else
+      echo "mutants: control of $harness is ${control#* }, ${control%% *} s in the last make test"
+    fi
+    job schema "$harness" control "${control#* }" >> "$work/runs.txt"
+  fi
 done
 
 # Build the schemas and the first copies, then run the rows and the later copies. A run

@@ -102,7 +102,7 @@ Builds, tests, mutants and proofs size their parallel jobs from `nproc`
 | `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers. Waivers with reasons are in `rtl/lint/waivers.vlt`. |
 | `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. The system and register harnesses are compiled without C++ optimization (`SIM_UNOPTIMIZED`), which compiles the large generated files about 2.5 times faster but runs the system tests about six times slower (see Run time). |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`, a copy per row that builds only its test's harness (through ccache), and proves the rows listed as equivalent (see `dv/mutants/README.rst`). |
+| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`. Each harness is built once in a copy that holds all of its rows behind a run-time selection, a row that does not fit that copy gets a copy of its own, and the rows listed as equivalent are proved (see `dv/mutants/README.rst`). |
 | `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point or on a passing test without data (see `doc/verification.rst`). |
 | `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue and its RAM, the template slots and the match store, and of the counters' wrap and read latency (see `doc/verification.rst`). |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners, of the whole core and of each unit alone (not in CI). |
