@@ -1,14 +1,6 @@
 #!/usr/bin/env python3
-"""Plant the mutant rows of one harness in a copy behind a run-time selection.
-
-Usage: schema.py COPY HARNESS < rows
-
-The rows are lines of mutants.tsv. Each row whose line has one of the shapes below is
-written into the copy as a guarded line that holds both the old and the new text, and
-gq_mutant_pkg::active, set from +MUTANT=Mnn, selects the new one. Every other row is
-left for a copy of its own. The guarded line is then read back with the row selected
-and with no row selected, and must give exactly the row's new and old statements.
-"""
+# Plant the mutant rows of one harness behind a run-time selection
+# Usage: schema.py COPY HARNESS < rows of mutants.tsv
 import re
 import sys
 from pathlib import Path
@@ -20,6 +12,7 @@ KEYWORDS = {"begin", "end", "fork", "join", "case", "endcase", "for", "foreach",
             "assign", "return", "else", "generate", "endgenerate"}
 
 
+# Check that brackets close in order
 def balanced(text):
     depth = 0
     for char in text:
@@ -30,12 +23,13 @@ def balanced(text):
     return depth == 0
 
 
+# List the identifiers and keywords of a text
 def words(text):
     return set(re.findall(r"[A-Za-z_]\w*", text))
 
 
+# Match one whole assignment, also under an if without else
 def assignment(text):
-    """Match one whole assignment statement, optionally under an if without else."""
     match = re.fullmatch(rf"(?:if\s*\((?P<cond>.*)\)\s*)?(?P<lhs>{LVALUE})\s*(?:<=|=)\s*(?P<rhs>[^;]*);", text)
     if not match or words(text) & KEYWORDS:
         return None
@@ -44,8 +38,8 @@ def assignment(text):
     return match if balanced(match["rhs"]) else None
 
 
+# Name the shape that the old and new lines share, with the parts the guard keeps
 def shape(old, new, next_line):
-    """Name the shape that old and new share, with the parts that the guard keeps."""
     # Continuous assignment with its whole right-hand side on the line
     pattern = rf"(\s*assign\s+({LVALUE})\s*=\s*)([^;]*);"
     old_match, new_match = re.fullmatch(pattern, old), re.fullmatch(pattern, new)
@@ -77,6 +71,7 @@ def shape(old, new, next_line):
     return None, "the line is not a whole assignment, if condition or continuous assignment"
 
 
+# Form the guarded line of one row
 def guarded(form, number):
     kind, first, second, old, new = form
     guard = GUARD.format(number=number)
@@ -90,8 +85,8 @@ def guarded(form, number):
     return f"{first}{second}if ({guard}) begin {new} end else begin {old} end"
 
 
+# Read a guarded line back as the plain line it is with its row selected or not
 def reduce(line, number, selected):
-    """Read a guarded line back as the plain line that it is with one row or none selected."""
     guard = re.escape(GUARD.format(number=number))
     other = guard.replace("==", "!=")
     match = re.fullmatch(rf"(\s*assign\s+({LVALUE})\s*=\s*)\({guard}\) \? type\(\2\)'\((.*)\) : type\(\2\)'\((.*)\);", line)
@@ -106,10 +101,11 @@ def reduce(line, number, selected):
     return None
 
 
+# Find the row's line, also after it moved
 def locate(lines, number, old):
     if 0 < number <= len(lines) and lines[number - 1] == old:
         return number
-    # Follow a line that moved, as long as its text is still unique
+    # Follow it only while its text is unique
     found = [index + 1 for index, text in enumerate(lines) if text == old]
     return found[0] if len(found) == 1 else None
 
@@ -119,6 +115,7 @@ def main():
     rows = [line.rstrip("\n").split("\t") for line in sys.stdin if line.startswith("M")]
     files = {}
     taken = set()
+    planted = {}
     schema = []
     for row_id, _unit, name, line, _kind, old, new, _test in rows:
         number = int(row_id[1:])
@@ -141,13 +138,17 @@ def main():
             continue
         lines[index - 1] = text
         taken.add((name, index))
+        planted.setdefault(name, []).append(row_id)
         schema.append(number)
         print(f"{row_id} schema {name}:{index}")
         print(f"    row     {new.strip()}")
         print(f"    schema  {text.strip()}")
 
-    # Write the planted files and the selection
-    for name, lines in files.items():
+    # Write the planted files, marked at their end to keep the line numbers, and the selection
+    for name, ids in planted.items():
+        lines = files[name]
+        note = f"// Rows {', '.join(ids)} planted by dv/mutants/schema.py, generated, do not edit"
+        lines.insert(len(lines) - (lines[-1] == ""), note)
         (copy / name).write_text("\n".join(lines))
     cases = "\n".join(f"      {number}: $display(\"mutant: M%02d selected\", active);" for number in schema)
     (copy / "dv/mutants/gq_mutant_pkg.sv").write_text(f"""\
