@@ -21,7 +21,7 @@ mkdir -p "$work"
 # whole design's headers, which costs seconds. The copies compile without optimization,
 # because optimizing the design's C++ costs minutes per build and most tests stop early.
 # The servo schema is optimized, because its control and M28 run ten times longer without.
-split="--output-groups 8 -CFLAGS -O0"
+split="--output-groups 8"
 optimized="gq_servo_unit_tb"
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$root/$build/ccache CCACHE_BASEDIR=$work CCACHE_NOHASHDIR=1
@@ -111,7 +111,7 @@ run_copy() {
     echo "$id NOTEST $test is not listed"
     return
   fi
-  if ! make -C "$copy" -s BUILD=build JOBS=2 COVERAGE=0 SIM_EXTRA="$split" "build/sim/$harness.stamp" > "$copy/build.txt" 2>&1; then
+  if ! make -C "$copy" -s BUILD=build JOBS=2 COVERAGE=0 SIM_OPT=-O0 SIM_EXTRA="$split" "build/sim/$harness.stamp" > "$copy/build.txt" 2>&1; then
     echo "$id NOBUILD $file:$line"
     return
   fi
@@ -122,12 +122,12 @@ run_copy() {
 # gq_mutant_pkg::active. The outcome is left in a file that the runs wait for.
 build_schema() {
   local harness=$1
-  local copy=$work/schema/$harness flags=$split
-  [[ " $optimized " == *" $harness "* ]] && flags="--output-groups 8"
-  if make -C "$copy" -s BUILD=build JOBS=2 COVERAGE=0 \
-      SIM_EXTRA="$flags $copy/dv/mutants/gq_mutant_pkg.sv" "build/sim/$harness.stamp" \
+  local copy=$work/schema/$harness opt=-O0
+  [[ " $optimized " == *" $harness "* ]] && opt=-O1
+  if make -C "$copy" -s BUILD=build JOBS=2 COVERAGE=0 SIM_OPT=$opt \
+      SIM_EXTRA="$split $copy/dv/mutants/gq_mutant_pkg.sv" "build/sim/$harness.stamp" \
       > "$copy/build.txt" 2>&1; then
-    grep -h '^sim: built' "$copy/build.txt" | sed 's/^sim: built /mutants: built the schema of /'
+    grep -h '^sim: \(verilated\|compiled\)' "$copy/build.txt" | sed 's/^sim: \([a-z]*\) /mutants: \1 the schema of /'
     echo built > "$copy/outcome.txt"
   else
     echo "mutants: the $harness schema does not build, its rows run on copies of their own"
