@@ -58,18 +58,30 @@ of the same classes by hand and draw nothing.
 
 The frame tests ``frm_random_master`` and ``frm_random_slave`` draw one
 exchange (class ``gq_exchange`` in ``dv/tb/gq_frame_tests.sv``) and each of
-its frames with its own ``randomize()`` call, and they draw a new gap pattern
-every 8 exchanges and new sink patterns every 25. A sequenceId that is still
-open in the store or was sent in the last 3,000 cycles is drawn again,
-because two exchanges on one key could race through the store arbiter and
-leave the outcome free. The accuracy tests ``acc_*`` send bursts of 16 to
-256 frames. They draw the length, the share of non-PTP frames and the idle
-time of each burst from ``$urandom`` with fixed weights, a header stack (and
-on egress its template) with ``randomize()`` every 4 bursts and a sink
-pattern every 16 bursts, and take the sequenceId and message type of each
-frame from ``$urandom``. Verilator hands every ``randomize()`` call to the z3
-solver, which took about two thirds of the run time when these tests drew a
-stack and a sink pattern for every burst.
+its PTP frames with its own ``randomize()`` call. A drawn non-PTP frame serves
+two exchanges with new payload bytes, because these frames carry no weighted
+corner. The tests draw a new gap pattern every 8 exchanges and new sink
+patterns every 25. A sequenceId that is still open in the store or was sent
+in the last 3,000 cycles is replaced by a free one of the same weight bucket,
+or drawn again when none is free, because two exchanges on one key could race
+through the store arbiter and leave the outcome free. The accuracy tests
+``acc_*`` send bursts of 16 to 256 frames. They draw the length, the share of
+non-PTP frames and the idle time of each burst from ``$urandom`` with fixed
+weights, a header stack with ``randomize()`` every 4 bursts and a sink pattern
+every 16 bursts, and take the sequenceId and message type of each frame from
+``$urandom``. The egress Follow_Up template is drawn with every fourth egress
+header stack and copies the stack and key of the others without a draw.
+
+Verilator hands every ``randomize()`` call to the z3 solver. A draw of a frame
+description takes about 50 ms of solver time and a draw of an exchange or a
+pattern about 5 ms, so a random frame test spends most of its processor time
+in the solver. Fields that a draw fixes anyway (the sourcePortIdentity, and
+the message type where the test names it) are set before the draw with their
+``rand_mode`` off. The solver then spends a round on each bit that a weight
+fixes in the exchange and pattern classes, so their fields are only as wide as
+their ranges. Note that the solver runs in a child process that the simulator
+does not wait for, so ``/usr/bin/time`` on a simulation leaves its time out
+(``perf stat`` counts it).
 
 At the end, each random test prints what it drew: the frames per header
 stack and number of tags, the IHL values, sequenceIds next to the wrap,

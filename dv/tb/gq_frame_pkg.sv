@@ -695,6 +695,11 @@ package gq_frame_pkg;
 
     function void post_randomize();
       super.post_randomize();
+      answer();
+    endfunction
+
+    // Take the stack and key of the event, also to answer a new event without a draw
+    function void answer();
       if (event_spec == null) return;
       encap = event_spec.encap;
       vlans = event_spec.vlans;
@@ -772,7 +777,9 @@ package gq_frame_pkg;
   endclass
 
   // Idle cycles in front of the beats of one frame
-  typedef enum int {
+  // The draws of the pattern classes cost the solver a round for each bit that their weights
+  // fix, so their fields are only as wide as their ranges
+  typedef enum bit [1:0] {
     GAPS_NONE,
     GAPS_SPARSE,
     GAPS_EVERY_BEAT,
@@ -781,9 +788,9 @@ package gq_frame_pkg;
 
   class gq_gap_spec;
     rand gq_gap_kind_e kind;
-    rand int unsigned  ifg;
-    rand int unsigned  percent;
-    rand int unsigned  gap_max;
+    rand bit [5:0] ifg;
+    rand bit [5:0] percent;
+    rand bit [3:0] gap_max;
 
     constraint c_kind {
       kind dist {
@@ -828,7 +835,7 @@ package gq_frame_pkg;
   endclass
 
   // Ready pattern of a stream sink
-  typedef enum int {
+  typedef enum bit [1:0] {
     READY_ALWAYS,
     READY_RANDOM,
     READY_BURSTS
@@ -836,9 +843,9 @@ package gq_frame_pkg;
 
   class gq_ready_spec;
     rand gq_ready_kind_e kind;
-    rand int unsigned percent;
-    rand int unsigned stall_per_mille;
-    rand int unsigned stall_max;
+    rand bit [6:0] percent;
+    rand bit [5:0] stall_per_mille;
+    rand bit [5:0] stall_max;
     int unsigned stall_left = 0;
     int unsigned stall_cycles = 0;
 
@@ -1035,6 +1042,7 @@ package gq_frame_pkg;
     int unsigned ifg_max = 0;
     bit busy = 0;
     bit abandon = 0;
+    event taken;
 
     function new(virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) vif, gq_phy_model phy);
       this.vif = vif;
@@ -1063,6 +1071,7 @@ package gq_frame_pkg;
         end
         busy = 1;
         f = queue.pop_front();
+        ->taken;
         for (int unsigned k = 0; k < f.beats(); k++) begin
           logic [DATA_W-1:0] d;
           logic [KEEP_W-1:0] keep;
@@ -1109,6 +1118,7 @@ package gq_frame_pkg;
     int unsigned ifg_max = 0;
     bit busy = 0;
     bit abandon = 0;
+    event taken;
 
     function new(virtual gq_axis_vif #(.USER_W(TX_IN_USER_W)) vif);
       this.vif = vif;
@@ -1136,6 +1146,7 @@ package gq_frame_pkg;
         end
         busy = 1;
         f = queue.pop_front();
+        ->taken;
         for (int unsigned k = 0; k < f.beats(); k++) begin
           logic [DATA_W-1:0] d;
           logic [KEEP_W-1:0] keep;

@@ -204,6 +204,7 @@ package gq_frame_tests;
     int unsigned seq_draws = 0;
     int unsigned seq_wrap_draws = 0;
     int unsigned seq_forced = 0;
+    int unsigned seq_moves = 0;
 
     function void draw_check(bit ok, string what);
       gq_report::check(ok, {"randomize() of the ", what});
@@ -224,6 +225,29 @@ package gq_frame_tests;
       return 1;
     endfunction
 
+    // Move a sequenceId in use to a free one of the same weight bucket, which keeps the weights
+    // without another draw of the whole frame
+    function bit seq_move(gq_frame_spec s);
+      int unsigned lo = 3;
+      int unsigned hi = 65532;
+      if (s.seq >= 16'd65533) begin
+        lo = 65533;
+        hi = 65535;
+      end else if (s.seq <= 16'd2) begin
+        lo = 0;
+        hi = 2;
+      end
+      for (int k = 0; k < SEQ_TRIES; k++) begin
+        logic [15:0] pick = 16'(urange(lo, hi));
+        if (!seq_busy(pick)) begin
+          s.seq = pick;
+          seq_moves++;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
     // Keep the last draw, moved off the wrap if every try was still in use
     function void take_seq(gq_frame_spec s);
       while (seq_busy(
@@ -236,17 +260,22 @@ package gq_frame_tests;
       stats.note(s);
     endfunction
 
+    // Fields that a draw fixes are set and kept out of the solver, which spends its time on
+    // every random bit, so the port identity and a fixed message type are not random here
+    function void fix_port(gq_frame_spec s, logic [79:0] port);
+      s.home_domain = DOMAIN;
+      s.src_port = port;
+      s.src_port.rand_mode(0);
+    endfunction
+
     function gq_frame_spec draw_ptp(logic [3:0] kind, logic [79:0] port);
       gq_frame_spec s = new();
-      s.home_domain = DOMAIN;
+      fix_port(s, port);
+      s.msg_type = kind;
+      s.msg_type.rand_mode(0);
       for (int tries = 0; tries < SEQ_TRIES; tries++) begin
-        draw_check(
-        s.randomize() with {
-        msg_type == kind;
-        src_port == port;
-        },
-        "PTP frame");
-        if (!seq_redraw(s.seq)) break;
+        draw_check(s.randomize(), "PTP frame");
+        if (!seq_redraw(s.seq) || seq_move(s)) break;
       end
       take_seq(s);
       return s;
@@ -254,10 +283,10 @@ package gq_frame_tests;
 
     function gq_frame_spec draw_dreq(logic [79:0] port);
       gq_dreq_spec s = new();
-      s.home_domain = DOMAIN;
+      fix_port(s, port);
       for (int tries = 0; tries < SEQ_TRIES; tries++) begin
-        draw_check(s.randomize() with {src_port == port;}, "Delay_Req");
-        if (!seq_redraw(s.seq)) break;
+        draw_check(s.randomize(), "Delay_Req");
+        if (!seq_redraw(s.seq) || seq_move(s)) break;
       end
       take_seq(s);
       return s;
@@ -265,11 +294,10 @@ package gq_frame_tests;
 
     function gq_frame_spec draw_other_ptp(logic [79:0] port);
       gq_frame_spec s = new();
-      s.home_domain = DOMAIN;
+      fix_port(s, port);
       draw_check(s.randomize() with {
                  msg_type inside {MSG_ANNOUNCE, MSG_SIGNALING, MSG_PDELAY_REQ, MSG_MANAGEMENT,
                          MSG_PDELAY_RESP, MSG_PDELAY_RESP_FUP};
-                 src_port == port;
                  }, "other PTP frame");
       stats.note(s);
       return s;
@@ -1168,7 +1196,7 @@ package gq_frame_tests;
   endtask
 
   // One step of the random tests
-  typedef enum int {
+  typedef enum bit [2:0] {
     XCH_SYNC,
     XCH_DELAY,
     XCH_SLAVE,
@@ -1184,7 +1212,8 @@ package gq_frame_tests;
     rand bit tx_dreq;
     rand bit ts_req;
     rand bit err;
-    rand int unsigned idle;
+    // as wide as its range, because the solver spends a round on every bit the weights fix
+    rand bit [4:0] idle;
 
     constraint c_kind {
       if (role == ROLE_MASTER)
@@ -1235,12 +1264,16 @@ package gq_frame_tests;
   task automatic t_random(gq_frame_seq q, gq_role_e role, int unsigned n);
     localparam int unsigned GAP_REDRAW = 8;
     localparam int unsigned READY_REDRAW = 25;
+    localparam int unsigned OTHER_REUSE = 2;
     gq_frame due_frame[$];
     longint due_cycle[$];
     gq_exchange x = new(role);
     gq_gap_spec gaps = new();
     gq_ready_spec rx_ready = new();
     gq_ready_spec tx_ready = new();
+    gq_other_spec other = new();
+    int unsigned other_frames = 0;
+    int unsigned other_draws = 0;
     int unsigned kinds[gq_exchange_e];
     int unsigned gap_kinds[gq_gap_kind_e];
     int unsigned ready_kinds[gq_ready_kind_e];
@@ -1339,9 +1372,16 @@ package gq_frame_tests;
           q.send_rx(f);
         end
         XCH_TX_OTHER, XCH_RX_OTHER: begin
-          gq_other_spec s = new();
-          q.draw_check(s.randomize(), "non-PTP frame");
-          f = q.frame(s, "non-PTP");
+          // A drawn non-PTP frame serves two exchanges with new payload bytes, because these
+          // frames carry no weighted corner and each draw costs the solver as much as a PTP one
+          if (other_frames % OTHER_REUSE == 0) begin
+            q.draw_check(other.randomize(), "non-PTP frame");
+            other_draws++;
+          end else begin
+            foreach (other.payload[k]) other.payload[k] = urand_byte();
+          end
+          other_frames++;
+          f = q.frame(other, "non-PTP");
           gaps.apply(f);
           f.err = x.err;
           if (x.kind == XCH_TX_OTHER) begin
@@ -1374,6 +1414,8 @@ package gq_frame_tests;
       string line = "";
       foreach (kinds[k]) line = {line, $sformatf(" %s %0d", k.name(), kinds[k])};
       gq_report::info({"random: exchanges", line});
+      gq_report::info($sformatf(
+                      "random: %0d non-PTP frames from %0d draws", other_frames, other_draws));
       line = "";
       foreach (gap_kinds[k]) line = {line, $sformatf(" %s %0d", k.name(), gap_kinds[k])};
       foreach (ready_kinds[k]) line = {line, $sformatf(" %s %0d", k.name(), ready_kinds[k])};
@@ -1386,10 +1428,11 @@ package gq_frame_tests;
                       one_step
                       ));
       gq_report::info($sformatf(
-                      "random: %0d sequenceId draws, %0d within 2 of the wrap, %0d drawn again and %0d moved because still in use",
+                      "random: %0d sequenceId draws, %0d within 2 of the wrap, %0d still in use (%0d moved within their weight bucket, the others drawn again), %0d moved off the wrap",
                       q.seq_draws,
                       q.seq_wrap_draws,
                       q.seq_redraws,
+                      q.seq_moves,
                       q.seq_forced
                       ));
     end
