@@ -24,7 +24,7 @@ package gq_regs_top_tests;
 
   function automatic bit has(string test);
     return test inside {"frm_evq_order", "frm_evq_full", "frm_event_fields",
-                        "frm_count_double"};
+                        "frm_count_double", "frm_arb_order"};
   endfunction
 
   // Record fields at the bit positions of the record table of the specification
@@ -1424,6 +1424,712 @@ package gq_regs_top_tests;
     q.env.finish();
   endtask
 
+  // Store arbiter order and outcome cycles seen from the ports
+  localparam int unsigned ARB_INGRESS = 0;
+  localparam int unsigned ARB_EGRESS = 1;
+  localparam int unsigned ARB_ENGINE = 2;
+  localparam int unsigned ARB_REQUESTERS = 4;
+  localparam int unsigned ARB_FIFO_DEPTH = 8;
+  localparam int unsigned ISSUE_TO_OUTCOME = 7;
+  localparam int unsigned RX_LAST_TO_REQUEST = D_RX + 1;
+  localparam int unsigned TX_LAST_TO_REQUEST = CAPTURE_LAT + 1;
+  localparam int unsigned ARB_WAIT_MAX = 400;
+  localparam int unsigned BURST_READ_START = 6;
+  localparam int unsigned BURST_READS_MAX = 80;
+  localparam logic [11:0] A_CNT_SYNC_STORE_FULL = 12'(REG_COUNTER0 + 4 * CNT_SYNC_STORE_FULL);
+  localparam logic [11:0] A_CNT_STORE_FULL_OTHER = 12'(REG_COUNTER0 + 4 * CNT_STORE_FULL_OTHER);
+
+  function automatic string requester_name(int unsigned r);
+    case (r)
+      ARB_INGRESS: return "ingress";
+      ARB_EGRESS: return "egress";
+      ARB_ENGINE: return "engine";
+      default: return "age-out";
+    endcase
+  endfunction
+
+  // One insert presented to the store by the ingress or the egress path
+  class gq_arb_request;
+    int unsigned source;
+    longint presented;
+    logic [15:0] seq;
+    longint issued = -1;
+
+    function new(int unsigned source, longint presented, logic [15:0] seq);
+      this.source = source;
+      this.presented = presented;
+      this.seq = seq;
+    endfunction
+
+    function gq_mclass_e mcls();
+      return (source == ARB_INGRESS) ? CLS_DREQ_RX : CLS_SYNC_TX;
+    endfunction
+
+    function longint outcome();
+      return issued + ISSUE_TO_OUTCOME;
+    endfunction
+
+    function string name();
+      return $sformatf("%s seq %0d", (source == ARB_INGRESS) ? "Delay_Req" : "Sync", seq);
+    endfunction
+  endclass
+
+  // Round robin of the match store over the requests of one stimulus
+  class gq_arb_model;
+    int unsigned last;
+    gq_arb_request requests[$];
+    gq_arb_request order[$];
+    int unsigned contested = 0;
+    int unsigned not_ingress_first = 0;
+    int unsigned not_egress_first = 0;
+    int unsigned deepest = 0;
+    bit bound_ok = 1;
+
+    function new(int unsigned last);
+      this.last = last;
+    endfunction
+
+    // The first waiting requester after the one issued last
+    function int choose(bit waiting[ARB_REQUESTERS]);
+      for (int k = 1; k <= ARB_REQUESTERS; k++) begin
+        int unsigned r = (last + k) % ARB_REQUESTERS;
+        if (waiting[r]) return r;
+      end
+      return -1;
+    endfunction
+
+    // At most one request per cycle and 7 + floor(n / 4) in any n cycles from one source
+    function void check_bound(gq_arb_request fifo[$]);
+      for (int i = 0; i < fifo.size(); i++)
+      for (int j = i + 1; j < fifo.size(); j++) begin
+        longint span = fifo[j].presented - fifo[i].presented + 1;
+        if (span < 2 || longint'(j - i + 1) > 7 + span / 4) bound_ok = 0;
+      end
+    endfunction
+
+    // Issue one request per cycle from the FIFOs, each from the cycle after it was presented
+    function void run();
+      gq_arb_request fifo[ARB_REQUESTERS][$];
+      longint t = -1;
+      int unsigned left = requests.size();
+      foreach (requests[i]) begin
+        fifo[requests[i].source].push_back(requests[i]);
+        if (t < 0 || requests[i].presented < t) t = requests[i].presented;
+      end
+      foreach (fifo[s]) check_bound(fifo[s]);
+      t++;
+      while (left > 0) begin
+        bit waiting[ARB_REQUESTERS];
+        int unsigned count = 0;
+        int pick;
+        foreach (fifo[s]) begin
+          int unsigned held = 0;
+          waiting[s] = fifo[s].size() > 0 && fifo[s][0].presented < t;
+          if (waiting[s]) count++;
+          for (int k = 0; k < fifo[s].size(); k++) if (fifo[s][k].presented <= t) held++;
+          if (held > deepest) deepest = held;
+        end
+        pick = choose(waiting);
+        if (pick >= 0) begin
+          gq_arb_request r = fifo[pick].pop_front();
+          if (count >= 2) begin
+            contested++;
+            if (pick != ARB_INGRESS) not_ingress_first++;
+            if (pick != ARB_EGRESS) not_egress_first++;
+          end
+          r.issued = t;
+          order.push_back(r);
+          last = pick;
+          left--;
+        end
+        t++;
+      end
+    endfunction
+
+    function string show(longint base);
+      string s = "";
+      foreach (order[i])
+      s = {
+        s,
+        $sformatf(
+            " %s%0d@%0d", (order[i].source == ARB_INGRESS) ? "I" : "E", order[i].seq, order[i].issued - base
+        )
+      };
+      return s;
+    endfunction
+  endclass
+
+  // Last beats on rx_in, besides the tx_in, tx_out and irq cycles of the other probes
+  class gq_arb_probe extends gq_drop_probe;
+    longint rx_in_last[$];
+
+    function new(gq_frame_env env);
+      super.new(env);
+    endfunction
+
+    task automatic watch_rx();
+      forever begin
+        @(negedge env.port.clk);
+        if (env.rx_in.tvalid && env.rx_in.tready && env.rx_in.tlast)
+          rx_in_last.push_back(env.cycle);
+      end
+    endtask
+
+    // Wait until a queue of last beats holds `count` cycles
+    task automatic wait_lasts(bit rx, int unsigned count, string where);
+      int unsigned waited = 0;
+      while ((rx ? rx_in_last.size() : tx_last.size()) < count && waited < ARB_WAIT_MAX) begin
+        @(negedge env.port.clk);
+        waited++;
+      end
+      gq_report::check((rx ? rx_in_last.size() : tx_last.size()) >= count, $sformatf(
+                       "%s: %0d last beats on %s", where, count, rx ? "rx_in" : "tx_out"));
+    endtask
+  endclass
+
+  // Stimulus of the arbiter test and what it reached
+  class gq_arb_run;
+    gq_frame_seq q;
+    gq_arb_probe p;
+    gq_stack_t l2 = '{ENCAP_L2, 0, 5};
+    gq_frame_spec fill_in[$];
+    gq_frame_spec fill_out[$];
+    gq_frame_spec winner = null;
+    bit winner_in = 0;
+    int unsigned lones = 0;
+    int unsigned seq_in = 300;
+    int unsigned seq_out = 400;
+    int unsigned met[ARB_REQUESTERS];
+    int unsigned lost[ARB_REQUESTERS];
+    int unsigned contested = 0;
+    int unsigned not_ingress_first = 0;
+    int unsigned not_egress_first = 0;
+    int unsigned deepest = 0;
+    int unsigned status_reads = 0;
+    int unsigned read_parity[2];
+    int unsigned deferred = 0;
+
+    function new(gq_frame_seq q, gq_arb_probe p);
+      this.q = q;
+      this.p = p;
+      foreach (met[r]) met[r] = 0;
+      foreach (lost[r]) lost[r] = 0;
+      read_parity = '{0, 0};
+    endfunction
+
+    function gq_frame_spec dreq(int unsigned seq);
+      return q.spec(l2, MSG_DELAY_REQ, 16'(seq), PEER_PORT);
+    endfunction
+
+    function gq_frame_spec sync(int unsigned seq);
+      return q.spec(l2, MSG_SYNC, 16'(seq), OWN_PORT);
+    endfunction
+
+    // A two-beat frame after `gap` idle cycles
+    function gq_frame build(gq_frame_spec s, int unsigned gap, string name);
+      gq_frame f = q.frame(s, name);
+      f.gap = '{gap, 0};
+      gq_report::check(f.beats() == 2, $sformatf("%s has %0d beats", name, f.beats()));
+      return f;
+    endfunction
+
+    // Queue frames on both paths at one falling edge, so both drivers start at the next edge
+    task automatic send_both(gq_frame rx[$], gq_frame tx[$], output longint sent);
+      p.wait_cycle(q.env.cycle + 1);
+      sent = q.env.cycle;
+      foreach (rx[i]) q.send_rx(rx[i]);
+      foreach (tx[i]) q.send_tx(tx[i]);
+    endtask
+
+    function bit record_is(logic [255:0] rec, gq_event_e kind, gq_arb_request r);
+      return rec[255:252] == 4'(kind) && rec[251:250] == 2'(r.mcls()) && rec[228:213] == r.seq;
+    endfunction
+
+    // Read and pop every record, which must number `count`, with EVQ_STATUS before and after
+    task automatic take_records(int unsigned count, string where, ref logic [255:0] recs[$]);
+      logic [31:0] status;
+      logic [31:0] after;
+      q.env.apb_lock.get(1);
+      @(q.env.apb_vif.cb);
+      q.env.apb.read(REG_EVQ_STATUS, status);
+      for (int i = 0; i < status[6:0]; i++) begin
+        logic [255:0] rec;
+        p.read_record(rec);
+        q.env.apb.write(REG_EVQ_POP, 32'h1);
+        recs.push_back(rec);
+        q.env.ev_seen.push_back(rec);
+      end
+      q.env.apb.read(REG_EVQ_STATUS, after);
+      q.env.apb_lock.put(1);
+      gq_report::check(status == count && after == 0, $sformatf(
+                       "%s: EVQ_STATUS %0d, %0d expected, then %0d after the read-out",
+                       where,
+                       status,
+                       count,
+                       after
+                       ));
+    endtask
+
+    // A register read that starts at a rising edge, also when called at a falling one
+    task automatic read_at_edge(logic [11:0] addr, output logic [31:0] data);
+      q.env.apb_lock.get(1);
+      @(q.env.apb_vif.cb);
+      q.env.apb.read(addr, data);
+      q.env.apb_lock.put(1);
+    endtask
+
+    // Put one queue of last beats into the model as requests
+    function void add_requests(gq_arb_model m, bit rx, int unsigned base, gq_frame_spec specs[$]);
+      foreach (specs[k]) begin
+        longint last = rx ? p.rx_in_last[base+k] : p.tx_last[base+k];
+        gq_arb_request r = new(
+            rx ? ARB_INGRESS : ARB_EGRESS,
+            last + (rx ? RX_LAST_TO_REQUEST : TX_LAST_TO_REQUEST),
+            specs[k].seq
+        );
+        m.requests.push_back(r);
+      end
+    endfunction
+
+    function void note(gq_arb_model m);
+      contested += m.contested;
+      not_ingress_first += m.not_ingress_first;
+      not_egress_first += m.not_egress_first;
+      if (m.deepest > deepest) deepest = m.deepest;
+      gq_report::check(m.bound_ok && m.deepest <= ARB_FIFO_DEPTH,
+                       "stimulus within the request bound of the store");
+    endfunction
+
+    // Fill the store to one free entry with entries of both sources
+    task automatic fill(int unsigned from_in, int unsigned from_out);
+      for (int i = 0; i < from_in; i++) begin
+        gq_frame_spec s = dreq(200 + i);
+        fill_in.push_back(s);
+        q.send_rx(build(s, 4, "Delay_Req filling the store"));
+      end
+      for (int i = 0; i < from_out; i++) begin
+        gq_frame_spec s = sync(100 + i);
+        fill_out.push_back(s);
+        q.send_tx(build(s, 4, "Sync filling the store"));
+      end
+      q.env.wait_quiet();
+      q.env.check_point("store filled");
+      gq_report::check(q.env.model.store.size() == from_in + from_out, $sformatf(
+                       "the model holds %0d entries", q.env.model.store.size()));
+    endtask
+
+    // A lone duplicate insert, which leaves its source as the requester issued last
+    task automatic lone(int unsigned source, string where);
+      bit rx = source == ARB_INGRESS;
+      gq_frame_spec s = rx ? fill_in[lones%fill_in.size()] : fill_out[lones%fill_out.size()];
+      gq_frame f[$];
+      gq_frame none[$];
+      gq_frame_spec specs[$];
+      gq_arb_model m = new(ARB_ENGINE);
+      int unsigned rises = p.irq_rise.size();
+      int unsigned base = rx ? p.rx_in_last.size() : p.tx_last.size();
+      logic [255:0] recs[$];
+      longint sent;
+      longint rise;
+      lones++;
+      f.push_back(build(s, 0, "lone duplicate"));
+      specs.push_back(s);
+      if (rx) send_both(f, none, sent);
+      else send_both(none, f, sent);
+      p.wait_lasts(rx, base + 1, where);
+      if ((rx ? p.rx_in_last.size() : p.tx_last.size()) <= base) return;
+      add_requests(m, rx, base, specs);
+      m.run();
+      p.wait_irq(rises, ARB_WAIT_MAX, rise);
+      gq_report::check(rise == m.order[0].outcome() + RECORD_TO_IRQ, $sformatf(
+                       "%s: lone %s duplicate presented in cycle %0d, irq in %0d, expected %0d",
+                       where,
+                       requester_name(
+                           source
+                       ),
+                       m.order[0].presented,
+                       rise,
+                       m.order[0].outcome() + RECORD_TO_IRQ
+                       ));
+      q.env.wait_cycles(4);
+      take_records(1, where, recs);
+      gq_report::check(recs.size() == 1 && record_is(recs[0], EV_DUPLICATE, m.order[0]), $sformatf(
+                       "%s: lone %s gives a duplicate record for its key", where, m.order[0].name()));
+    endtask
+
+    // The port model runs requests at the edge that opens their presentation cycle, the egress
+    // one first, so hand it an egress insert that the round robin issues after an ingress one
+    task automatic defer_egress(logic [15:0] seq, longint tx_last, longint ingress_presented);
+      gq_tx_action held = null;
+      p.wait_cycle(tx_last + 1);
+      foreach (q.env.tx_actions[i]) begin
+        gq_pm_t pm = parse_frame(q.env.tx_actions[i].x.data);
+        if (held == null && pm.msg_type == MSG_SYNC && pm.seq == seq) begin
+          held = q.env.tx_actions[i];
+          q.env.tx_actions.delete(i);
+        end
+      end
+      gq_report::check(held != null, $sformatf("egress insert of Sync seq %0d held back", seq));
+      if (held == null) return;
+      p.wait_cycle(ingress_presented);
+      gq_report::check(q.env.model.rx_requests.size() == 0, "ingress insert taken by the model");
+      q.env.model.tx_out_frame(held.x, held.err, held.tod, held.lane, held.pcs, held.last_cycle);
+      deferred++;
+    endtask
+
+    // Free the entry that the last pair gave away, with its template
+    task automatic free_winner();
+      if (winner == null) return;
+      if (winner_in) q.send_template(q.dresp_for(winner), "Delay_Resp template freeing an entry");
+      else q.send_template(q.fup_for(winner), "Follow_Up template freeing an entry");
+      q.env.wait_quiet();
+      winner = null;
+      gq_report::check(q.env.model.store.size() == STORE_ENTRIES - 1, $sformatf(
+                       "one entry free before the next pair, model holds %0d",
+                       q.env.model.store.size()
+                       ));
+    endtask
+
+    // An ingress and an egress insert for the last free entry, the egress one `offset`
+    // cycles after the ingress one, with `lead` the requester issued last
+    task automatic pair(int unsigned lead, int offset);
+      gq_frame_spec si = dreq(seq_in++);
+      gq_frame_spec so = sync(seq_out++);
+      int unsigned gap_out = 2;
+      int unsigned gap_in = int'(gap_out + D_TX + TX_LAST_TO_REQUEST - RX_LAST_TO_REQUEST) - offset;
+      gq_frame fi[$];
+      gq_frame fo[$];
+      gq_frame_spec specs_in[$];
+      gq_frame_spec specs_out[$];
+      gq_arb_model m = new(lead);
+      gq_arb_request first;
+      gq_arb_request second;
+      gq_arb_request ingress;
+      gq_arb_request egress;
+      string where = $sformatf("pair after the %s, offset %0d", requester_name(lead), offset);
+      int unsigned rises;
+      int unsigned base_rx;
+      int unsigned base_tx;
+      logic [31:0] full_sync[2];
+      logic [31:0] full_other[2];
+      logic [255:0] recs[$];
+      longint sent;
+      longint rise;
+
+      // Free an entry, then set the round robin with a lone request
+      free_winner();
+      if (lead != ARB_ENGINE) lone(lead, where);
+      read_at_edge(A_CNT_SYNC_STORE_FULL, full_sync[0]);
+      read_at_edge(A_CNT_STORE_FULL_OTHER, full_other[0]);
+
+      // Send both inserts so that they are presented `offset` cycles apart
+      rises = p.irq_rise.size();
+      base_rx = p.rx_in_last.size();
+      base_tx = p.tx_last.size();
+      fi.push_back(build(si, gap_in, "Delay_Req of a pair"));
+      fo.push_back(build(so, gap_out, "Sync of a pair"));
+      specs_in.push_back(si);
+      specs_out.push_back(so);
+      send_both(fi, fo, sent);
+      p.wait_lasts(1, base_rx + 1, where);
+      p.wait_lasts(0, base_tx + 1, where);
+      if (p.rx_in_last.size() <= base_rx || p.tx_last.size() <= base_tx) return;
+      add_requests(m, 1, base_rx, specs_in);
+      add_requests(m, 0, base_tx, specs_out);
+      ingress = m.requests[0];
+      egress = m.requests[1];
+      m.run();
+      note(m);
+      first = m.order[0];
+      second = m.order[1];
+      gq_report::info($sformatf(
+                      "%s: presented ingress in %0d, egress in %0d, issue order%s",
+                      where,
+                      ingress.presented - sent,
+                      egress.presented - sent,
+                      m.show(
+                          sent
+                      )
+                      ));
+      if (first.source == ARB_INGRESS && egress.presented <= ingress.presented)
+        defer_egress(so.seq, p.tx_last[base_tx], ingress.presented);
+      gq_report::check(!(first.source == ARB_EGRESS && ingress.presented < egress.presented),
+                       $sformatf("%s: the port model can follow the issue order", where));
+
+      // The second one finds the store full
+      p.wait_irq(rises, ARB_WAIT_MAX, rise);
+      gq_report::check(rise == second.outcome() + RECORD_TO_IRQ, $sformatf(
+                       "%s: store full of the %s in cycle %0d, irq in %0d, expected %0d",
+                       where,
+                       requester_name(
+                           second.source
+                       ),
+                       second.outcome() - sent,
+                       rise - sent,
+                       second.outcome() + RECORD_TO_IRQ - sent
+                       ));
+      p.wait_cycle(second.outcome() + 12);
+      take_records(1, where, recs);
+      gq_report::check(recs.size() == 1 && record_is(recs[0], EV_STORE_FULL, second), $sformatf(
+                       "%s: the one record is the store full of %s: %s",
+                       where,
+                       second.name(),
+                       recs.size() ? rec_str(
+                           recs[0]
+                       ) : "none"
+                       ));
+      read_at_edge(A_CNT_SYNC_STORE_FULL, full_sync[1]);
+      read_at_edge(A_CNT_STORE_FULL_OTHER, full_other[1]);
+      gq_report::check(full_sync[1] - full_sync[0] == ((second.source == ARB_EGRESS) ? 1 : 0) &&
+                       full_other[1] - full_other[0] == ((second.source == ARB_INGRESS) ? 1 : 0),
+                       $sformatf(
+                       "%s: CNT_SYNC_STORE_FULL +%0d and CNT_STORE_FULL_OTHER +%0d for the %s",
+                       where,
+                       full_sync[1] - full_sync[0],
+                       full_other[1] - full_other[0],
+                       requester_name(
+                           second.source
+                       )
+                       ));
+      if (ingress.presented == egress.presented) met[lead]++;
+      lost[second.source]++;
+      winner = (first.source == ARB_INGRESS) ? si : so;
+      winner_in = first.source == ARB_INGRESS;
+      q.env.wait_quiet();
+      q.env.check_point(where);
+    endtask
+
+    // Inserts queued from both paths into a full store, every one giving a store-full record.
+    // EVQ_STATUS is read every other cycle, starting on the cycle parity `phase`.
+    task automatic burst(string name, int unsigned lead, int unsigned gaps_in[$],
+                         int unsigned gaps_out[$], int unsigned phase);
+      gq_frame fi[$];
+      gq_frame fo[$];
+      gq_frame_spec specs_in[$];
+      gq_frame_spec specs_out[$];
+      gq_arb_model m = new(lead);
+      string where = $sformatf("%s burst after the %s, reads on parity %0d", name, requester_name(
+                               lead), phase);
+      int unsigned total = gaps_in.size() + gaps_out.size();
+      int unsigned rises;
+      int unsigned base_rx;
+      int unsigned base_tx;
+      int unsigned complete = 0;
+      int unsigned first_read;
+      int unsigned last_read;
+      logic [31:0] full_sync[2];
+      logic [31:0] full_other[2];
+      logic [31:0] v;
+      logic [255:0] recs[$];
+      longint sent;
+      longint rise;
+      bit order_ok = 1;
+
+      // Set the round robin, then queue the frames
+      lone(lead, where);
+      read_at_edge(A_CNT_SYNC_STORE_FULL, full_sync[0]);
+      read_at_edge(A_CNT_STORE_FULL_OTHER, full_other[0]);
+      foreach (gaps_in[k]) begin
+        gq_frame_spec s = dreq(seq_in++);
+        specs_in.push_back(s);
+        fi.push_back(build(s, gaps_in[k], "Delay_Req of a burst"));
+      end
+      foreach (gaps_out[k]) begin
+        gq_frame_spec s = sync(seq_out++);
+        specs_out.push_back(s);
+        fo.push_back(build(s, gaps_out[k], "Sync of a burst"));
+      end
+      rises = p.irq_rise.size();
+      base_rx = p.rx_in_last.size();
+      base_tx = p.tx_last.size();
+      first_read = p.reads.size();
+      q.env.apb_lock.get(1);
+      send_both(fi, fo, sent);
+
+      // Read EVQ_STATUS until it has shown every record twice
+      for (int k = 0; k < BURST_READS_MAX && complete < 2; k++) begin
+        p.access_at(sent + BURST_READ_START + 2 * k + phase, 1'b0, REG_EVQ_STATUS, 0, v);
+        if (v == total) complete++;
+      end
+      last_read = p.reads.size();
+      q.env.apb_lock.put(1);
+      gq_report::check(complete == 2, $sformatf("%s: EVQ_STATUS reached %0d", where, total));
+      q.env.wait_cycles(8);
+      take_records(total, where, recs);
+
+      // Predict the issue order from the cycles of the last beats
+      p.wait_lasts(1, base_rx + gaps_in.size(), where);
+      p.wait_lasts(0, base_tx + gaps_out.size(), where);
+      if (p.rx_in_last.size() < base_rx + gaps_in.size() ||
+          p.tx_last.size() < base_tx + gaps_out.size())
+        return;
+      add_requests(m, 1, base_rx, specs_in);
+      add_requests(m, 0, base_tx, specs_out);
+      m.run();
+      note(m);
+      gq_report::info($sformatf(
+                      "%s: %0d issues, %0d contested, issue order (request@cycle after the send)%s",
+                      where,
+                      m.order.size(),
+                      m.contested,
+                      m.show(
+                          sent
+                      )
+                      ));
+
+      // Records in issue order, each for its own key
+      foreach (m.order[k]) begin
+        if (k >= recs.size() || !record_is(recs[k], EV_STORE_FULL, m.order[k])) begin
+          order_ok = 0;
+          gq_report::error($sformatf(
+                           "%s: record %0d is %s, model: store full of %s issued in cycle %0d",
+                           where,
+                           k,
+                           (k < recs.size()) ? rec_str(
+                               recs[k]
+                           ) : "missing",
+                           m.order[k].name(),
+                           m.order[k].issued - sent
+                           ));
+        end
+      end
+      gq_report::check(order_ok, $sformatf("%s: %0d records in the issue order of the model", where,
+                                           total));
+
+      // First record on irq, then every EVQ_STATUS read against the outcome cycles
+      p.wait_irq(rises, 1, rise);
+      gq_report::check(rise == m.order[0].outcome() + RECORD_TO_IRQ, $sformatf(
+                       "%s: first outcome in %0d, irq in %0d, expected %0d",
+                       where,
+                       m.order[0].outcome() - sent,
+                       rise - sent,
+                       m.order[0].outcome() + RECORD_TO_IRQ - sent
+                       ));
+      for (int i = first_read; i < last_read; i++) begin
+        gq_apb_read_t r = p.reads[i];
+        int unsigned want = 0;
+        foreach (m.order[k]) if (m.order[k].outcome() + RECORD_TO_IRQ <= r.cycle) want++;
+        gq_report::check(r.data == want, $sformatf(
+                         "%s: EVQ_STATUS in cycle %0d reads %0d, model %0d", where, r.cycle - sent,
+                         r.data, want));
+        status_reads++;
+        read_parity[(r.cycle^m.order[0].outcome())&1]++;
+      end
+
+      // Counters of both classes
+      read_at_edge(A_CNT_SYNC_STORE_FULL, full_sync[1]);
+      read_at_edge(A_CNT_STORE_FULL_OTHER, full_other[1]);
+      gq_report::check(full_sync[1] - full_sync[0] == gaps_out.size() &&
+                       full_other[1] - full_other[0] == gaps_in.size(), $sformatf(
+                       "%s: CNT_SYNC_STORE_FULL +%0d and CNT_STORE_FULL_OTHER +%0d",
+                       where,
+                       full_sync[1] - full_sync[0],
+                       full_other[1] - full_other[0]
+                       ));
+      q.env.wait_quiet();
+      q.env.check_point(where);
+    endtask
+  endclass
+
+  // Round robin of the store between the ingress and the egress path, from the ports
+  task automatic t_arb_order(gq_frame_seq q);
+    localparam int unsigned FILL_IN = 31;
+    localparam int unsigned FILL_OUT = 32;
+    localparam int unsigned MEET_FRAMES = 8;
+    gq_arb_probe p = new(q.env);
+    gq_arb_run a = new(q, p);
+    int offsets[5] = '{0, 1, -1, 2, -2};
+    int unsigned meet_gap = 2 + D_TX + TX_LAST_TO_REQUEST - RX_LAST_TO_REQUEST;
+    int unsigned gaps_in[$];
+    int unsigned gaps_out[$];
+    logic [31:0] v;
+
+    // Master with hardware Follow_Up and age-out off, so only the sent requests are issued
+    q.bring_up(ROLE_MASTER, 0, 1, 0, 600000);
+    q.env.drain_on = 0;
+    while (q.env.drain_busy) q.env.wait_cycles(1);
+    fork
+      p.run();
+      p.watch();
+      p.watch_rx();
+    join_none
+    q.env.reg_write(REG_IRQ_EN, 32'(1) << ST_EVQ_NONEMPTY);
+    q.env.wait_cycles(4);
+    q.env.reg_read(REG_EVQ_STATUS, v);
+    gq_report::check(v == 0 && q.env.port.irq === 1'b0, $sformatf(
+                     "EVQ_STATUS %0d and irq low after bring-up", v));
+    a.fill(FILL_IN, FILL_OUT);
+
+    // Pairs for the last free entry after each requester, presented together and apart
+    foreach (offsets[i])
+    for (int unsigned lead = ARB_INGRESS; lead <= ARB_ENGINE; lead++) a.pair(lead, offsets[i]);
+    gq_report::check(q.env.model.store.size() == STORE_ENTRIES, "store full after the pairs");
+
+    // Bursts meeting every other cycle, after each path
+    for (int unsigned lead = ARB_INGRESS; lead <= ARB_EGRESS; lead++) begin
+      gaps_in  = '{meet_gap};
+      gaps_out = '{2};
+      for (int k = 1; k < MEET_FRAMES; k++) begin
+        gaps_in.push_back(0);
+        gaps_out.push_back(0);
+      end
+      for (int unsigned phase = 0; phase < 2; phase++) a.burst("meeting", lead, gaps_in, gaps_out, phase);
+    end
+
+    // Bursts with drawn spacing
+    for (int n = 0; n < 3; n++) begin
+      int unsigned lead = urange(ARB_INGRESS, ARB_EGRESS);
+      gaps_in  = '{urange(meet_gap - 2, meet_gap + 2)};
+      gaps_out = '{2};
+
+      // Draw one spacing for both paths and stretch one side now and then, so the two
+      // streams keep meeting and pass each other
+      for (int k = urange(6, 10); k > 1; k--) begin
+        int unsigned gap = urange(0, 2);
+        int unsigned stretch = urange(0, 5);
+        gaps_in.push_back(gap + ((stretch == 0) ? 1 : 0));
+        gaps_out.push_back(gap + ((stretch == 1) ? 1 : 0));
+      end
+      for (int unsigned phase = 0; phase < 2; phase++) a.burst("drawn", lead, gaps_in, gaps_out, phase);
+    end
+
+    // What the test reached
+    gq_report::info($sformatf(
+                    "pairs met after ingress %0d, egress %0d, engine %0d; store full for ingress %0d, egress %0d; %0d egress inserts handed to the model after the ingress one",
+                    a.met[ARB_INGRESS],
+                    a.met[ARB_EGRESS],
+                    a.met[ARB_ENGINE],
+                    a.lost[ARB_INGRESS],
+                    a.lost[ARB_EGRESS],
+                    a.deferred
+                    ));
+    gq_report::info($sformatf(
+                    "%0d contested issues, %0d not to the ingress and %0d not to the egress path, at most %0d requests in one FIFO, %0d EVQ_STATUS reads (%0d and %0d on the two cycle parities)",
+                    a.contested,
+                    a.not_ingress_first,
+                    a.not_egress_first,
+                    a.deepest,
+                    a.status_reads,
+                    a.read_parity[0],
+                    a.read_parity[1]
+                    ));
+    gq_report::check(a.met[ARB_INGRESS] == 1 && a.met[ARB_EGRESS] == 1 && a.met[ARB_ENGINE] == 1,
+                     "scenario reached: one pair presented in one cycle after each requester");
+    gq_report::check(a.lost[ARB_INGRESS] >= 3 && a.lost[ARB_EGRESS] >= 3,
+                     "scenario reached: each path loses the last entry");
+    gq_report::check(a.not_ingress_first >= 8 && a.not_egress_first >= 8,
+                     "scenario reached: contested issues that neither fixed priority gives");
+    gq_report::check(a.read_parity[0] >= 20 && a.read_parity[1] >= 20,
+                     "scenario reached: EVQ_STATUS read on both cycle parities of the outcomes");
+    q.env.expect_min[CNT_SYNC_STORE_FULL] = 20;
+    q.env.expect_min[CNT_STORE_FULL_OTHER] = 20;
+    q.env.expect_min[CNT_SYNC_DUPLICATE] = 5;
+    q.env.expect_min[CNT_DUPLICATE_OTHER] = 5;
+    q.env.expect_min[CNT_SYNC_FOLLOW_UP] = 3;
+    q.env.expect_min[CNT_DELAY_RESP_SENT] = 3;
+    q.env.finish();
+  endtask
+
   task automatic run(
       string test, virtual gq_apb_vif apb, virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
       virtual gq_axis_vif #(.USER_W(RX_OUT_USER_W)) rx_out,
@@ -1444,6 +2150,7 @@ package gq_regs_top_tests;
       "frm_evq_full": t_evq_full(q);
       "frm_event_fields": t_event_fields(q);
       "frm_count_double": t_count_double(q);
+      "frm_arb_order": t_arb_order(q);
       default: begin
         gq_report::error({"unknown test ", test});
         gq_report::finish(test);
