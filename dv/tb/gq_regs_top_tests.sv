@@ -1448,7 +1448,8 @@ package gq_regs_top_tests;
     endcase
   endfunction
 
-  // One insert presented to the store by the ingress or the egress path
+  // One request presented to the store: an insert from the ingress or the egress path, or a
+  // Follow_Up template from the engine
   class gq_arb_request;
     int unsigned source;
     longint presented;
@@ -1465,12 +1466,21 @@ package gq_regs_top_tests;
       return (source == ARB_INGRESS) ? CLS_DREQ_RX : CLS_SYNC_TX;
     endfunction
 
+    // Outcome in a full store
+    function gq_event_e kind();
+      return (source == ARB_ENGINE) ? EV_TEMPLATE_DROP : EV_STORE_FULL;
+    endfunction
+
     function longint outcome();
       return issued + ISSUE_TO_OUTCOME;
     endfunction
 
     function string name();
-      return $sformatf("%s seq %0d", (source == ARB_INGRESS) ? "Delay_Req" : "Sync", seq);
+      case (source)
+        ARB_INGRESS: return $sformatf("Delay_Req seq %0d", seq);
+        ARB_EGRESS: return $sformatf("Sync seq %0d", seq);
+        default: return $sformatf("Follow_Up template seq %0d", seq);
+      endcase
     endfunction
   endclass
 
@@ -1483,6 +1493,8 @@ package gq_regs_top_tests;
     int unsigned not_ingress_first = 0;
     int unsigned not_egress_first = 0;
     int unsigned deepest = 0;
+    int unsigned most_waiting = 0;
+    int unsigned three_way = 0;
     bit bound_ok = 1;
 
     function new(int unsigned last);
@@ -1516,7 +1528,8 @@ package gq_regs_top_tests;
         fifo[requests[i].source].push_back(requests[i]);
         if (t < 0 || requests[i].presented < t) t = requests[i].presented;
       end
-      foreach (fifo[s]) check_bound(fifo[s]);
+      check_bound(fifo[ARB_INGRESS]);
+      check_bound(fifo[ARB_EGRESS]);
       t++;
       while (left > 0) begin
         bit waiting[ARB_REQUESTERS];
@@ -1524,14 +1537,20 @@ package gq_regs_top_tests;
         int pick;
         foreach (fifo[s]) begin
           int unsigned held = 0;
+          int unsigned ready = 0;
           waiting[s] = fifo[s].size() > 0 && fifo[s][0].presented < t;
           if (waiting[s]) count++;
-          for (int k = 0; k < fifo[s].size(); k++) if (fifo[s][k].presented <= t) held++;
-          if (held > deepest) deepest = held;
+          for (int k = 0; k < fifo[s].size(); k++) begin
+            if (fifo[s][k].presented <= t) held++;
+            if (fifo[s][k].presented < t) ready++;
+          end
+          if (s != ARB_ENGINE && held > deepest) deepest = held;
+          if (ready > most_waiting) most_waiting = ready;
         end
         pick = choose(waiting);
         if (pick >= 0) begin
           gq_arb_request r = fifo[pick].pop_front();
+          if (count >= 3) three_way++;
           if (count >= 2) begin
             contested++;
             if (pick != ARB_INGRESS) not_ingress_first++;
@@ -1552,7 +1571,8 @@ package gq_regs_top_tests;
       s = {
         s,
         $sformatf(
-            " %s%0d@%0d", (order[i].source == ARB_INGRESS) ? "I" : "E", order[i].seq, order[i].issued - base
+            " %s%0d@%0d", (order[i].source == ARB_INGRESS) ? "I" : (order[i].source == ARB_EGRESS) ? "E" : "T",
+            order[i].seq, order[i].issued - base
         )
       };
       return s;
@@ -1605,6 +1625,9 @@ package gq_regs_top_tests;
     int unsigned not_ingress_first = 0;
     int unsigned not_egress_first = 0;
     int unsigned deepest = 0;
+    int unsigned most_waiting = 0;
+    int unsigned three_way = 0;
+    int engine_latency[$];
     int unsigned status_reads = 0;
     int unsigned read_parity[2];
     int unsigned deferred = 0;
@@ -1640,6 +1663,14 @@ package gq_regs_top_tests;
       foreach (rx[i]) q.send_rx(rx[i]);
       foreach (tx[i]) q.send_tx(tx[i]);
     endtask
+
+    function gq_frame template(gq_frame_spec sync, int unsigned gap);
+      gq_frame f = q.frame(q.fup_for(sync), "Follow_Up template");
+      f.tmpl = 1;
+      f.gap  = '{gap, 0};
+      gq_report::check(f.beats() == 2, $sformatf("Follow_Up template has %0d beats", f.beats()));
+      return f;
+    endfunction
 
     function bit record_is(logic [255:0] rec, gq_event_e kind, gq_arb_request r);
       return rec[255:252] == 4'(kind) && rec[251:250] == 2'(r.mcls()) && rec[228:213] == r.seq;
@@ -1696,6 +1727,8 @@ package gq_regs_top_tests;
       not_ingress_first += m.not_ingress_first;
       not_egress_first += m.not_egress_first;
       if (m.deepest > deepest) deepest = m.deepest;
+      if (m.most_waiting > most_waiting) most_waiting = m.most_waiting;
+      three_way += m.three_way;
       gq_report::check(m.bound_ok && m.deepest <= ARB_FIFO_DEPTH,
                        "stimulus within the request bound of the store");
     endfunction
@@ -1757,6 +1790,42 @@ package gq_regs_top_tests;
                        "%s: lone %s gives a duplicate record for its key", where, m.order[0].name()));
     endtask
 
+    // A lone template for a key that the full store lacks, which leaves the engine as the
+    // requester issued last and gives the cycles from its last beat on tx_in to its request
+    task automatic lone_template(string where, output int latency);
+      gq_frame_spec s = sync(seq_out++);
+      gq_frame f[$];
+      gq_frame none[$];
+      gq_arb_request r;
+      int unsigned rises = p.irq_rise.size();
+      int unsigned base = p.tx_in_last.size();
+      logic [255:0] recs[$];
+      longint sent;
+      longint rise;
+      latency = -1;
+      f.push_back(template(s, 0));
+      send_both(none, f, sent);
+      p.wait_irq(rises, ARB_WAIT_MAX, rise);
+      gq_report::check(rise >= 0 && p.tx_in_last.size() > base, $sformatf(
+                       "%s: lone template dropped by the full store", where));
+      if (rise < 0 || p.tx_in_last.size() <= base) return;
+      latency = int'(rise - RECORD_TO_IRQ - ISSUE_TO_OUTCOME - 1 - p.tx_in_last[base]);
+      engine_latency.push_back(latency);
+      r = new(ARB_ENGINE, p.tx_in_last[base] + latency, s.seq);
+      r.issued = r.presented + 1;
+      q.env.wait_cycles(4);
+      take_records(1, where, recs);
+      gq_report::check(recs.size() == 1 && record_is(recs[0], EV_TEMPLATE_DROP, r), $sformatf(
+                       "%s: lone template gives a template drop for its key", where));
+      gq_report::info($sformatf(
+                      "%s: lone template, last beat on tx_in in %0d, store drop in %0d, so the engine presents it %0d cycles after the last beat",
+                      where,
+                      p.tx_in_last[base] - sent,
+                      r.outcome() - sent,
+                      latency
+                      ));
+    endtask
+
     // The port model runs requests at the edge that opens their presentation cycle, the egress
     // one first, so hand it an egress insert that the round robin issues after an ingress one
     task automatic defer_egress(logic [15:0] seq, longint tx_last, longint ingress_presented);
@@ -1816,7 +1885,10 @@ package gq_regs_top_tests;
       longint sent;
       longint rise;
 
-      // Free an entry, then set the round robin with a lone request
+      // Free an entry, then set the round robin with a lone request. The template that frees
+      // the entry is the engine's lone request, and a lone ingress one goes ahead of it, so that
+      // an engine issue that leaves the round robin alone is seen.
+      if (lead == ARB_ENGINE) lone(ARB_INGRESS, where);
       free_winner();
       if (lead != ARB_ENGINE) lone(lead, where);
       read_at_edge(A_CNT_SYNC_STORE_FULL, full_sync[0]);
@@ -1899,10 +1971,35 @@ package gq_regs_top_tests;
       q.env.check_point(where);
     endtask
 
-    // Inserts queued from both paths into a full store, every one giving a store-full record.
-    // EVQ_STATUS is read every other cycle, starting on the cycle parity `phase`.
+    // Space templates and Syncs on tx_in so that a template reaches the store in the cycle of an
+    // earlier Sync's insert, and shift the ingress frames onto the parity of those cycles. The
+    // frames start with a Sync whose last beat is two cycles after the send.
+    function void align(int latency, ref int unsigned gaps_in[$], ref int unsigned gaps_out[$],
+                        input bit tmpl[$]);
+      int lag = int'(D_TX + TX_LAST_TO_REQUEST) - latency;
+      int unsigned to_tmpl = 0;
+      int unsigned to_sync = 0;
+      bit found = 0;
+      for (int unsigned gs = 0; gs < 4 && !found; gs++)
+      for (int unsigned gt = 0; gt < 4 && !found; gt++) begin
+        int period = int'(4 + gt + gs);
+        if ((((lag - 2 - int'(gt)) % period) + period) % period == 0) begin
+          to_tmpl = gt;
+          to_sync = gs;
+          found = 1;
+        end
+      end
+      gq_report::check(found, $sformatf("spacing found for an engine latency of %0d", latency));
+      for (int k = 1; k < gaps_out.size(); k++) gaps_out[k] = tmpl[k] ? to_tmpl : to_sync;
+      if (((int'(RX_LAST_TO_REQUEST + 2 + gaps_in[0]) - int'(gaps_out[0] + 4 + to_tmpl) - latency) % 2) != 0)
+        gaps_in[0]++;
+    endfunction
+
+    // Requests queued from both paths, and from the engine where `tmpl` marks a tx_in frame as a
+    // template, into a full store, so every one gives a record. EVQ_STATUS is read every other
+    // cycle, starting on the cycle parity `phase`.
     task automatic burst(string name, int unsigned lead, int unsigned gaps_in[$],
-                         int unsigned gaps_out[$], int unsigned phase);
+                         int unsigned gaps_out[$], bit tmpl[$], int unsigned phase);
       gq_frame fi[$];
       gq_frame fo[$];
       gq_frame_spec specs_in[$];
@@ -1911,14 +2008,18 @@ package gq_regs_top_tests;
       string where = $sformatf("%s burst after the %s, reads on parity %0d", name, requester_name(
                                lead), phase);
       int unsigned total = gaps_in.size() + gaps_out.size();
+      int unsigned templates = 0;
       int unsigned rises;
       int unsigned base_rx;
       int unsigned base_tx;
+      int unsigned base_tx_in;
       int unsigned complete = 0;
       int unsigned first_read;
       int unsigned last_read;
+      int latency = 0;
       logic [31:0] full_sync[2];
       logic [31:0] full_other[2];
+      logic [31:0] drops[2];
       logic [31:0] v;
       logic [255:0] recs[$];
       longint sent;
@@ -1926,9 +2027,13 @@ package gq_regs_top_tests;
       bit order_ok = 1;
 
       // Set the round robin, then queue the frames
-      lone(lead, where);
+      foreach (tmpl[k]) if (tmpl[k]) templates++;
+      if (templates > 0 || lead == ARB_ENGINE) lone_template(where, latency);
+      if (lead != ARB_ENGINE) lone(lead, where);
+      if (templates > 0) align(latency, gaps_in, gaps_out, tmpl);
       read_at_edge(A_CNT_SYNC_STORE_FULL, full_sync[0]);
       read_at_edge(A_CNT_STORE_FULL_OTHER, full_other[0]);
+      read_at_edge(A_CNT_TEMPLATE_DROP, drops[0]);
       foreach (gaps_in[k]) begin
         gq_frame_spec s = dreq(seq_in++);
         specs_in.push_back(s);
@@ -1937,11 +2042,13 @@ package gq_regs_top_tests;
       foreach (gaps_out[k]) begin
         gq_frame_spec s = sync(seq_out++);
         specs_out.push_back(s);
-        fo.push_back(build(s, gaps_out[k], "Sync of a burst"));
+        if (k < tmpl.size() && tmpl[k]) fo.push_back(template(s, gaps_out[k]));
+        else fo.push_back(build(s, gaps_out[k], "Sync of a burst"));
       end
       rises = p.irq_rise.size();
       base_rx = p.rx_in_last.size();
       base_tx = p.tx_last.size();
+      base_tx_in = p.tx_in_last.size();
       first_read = p.reads.size();
       q.env.apb_lock.get(1);
       send_both(fi, fo, sent);
@@ -1957,21 +2064,33 @@ package gq_regs_top_tests;
       q.env.wait_cycles(8);
       take_records(total, where, recs);
 
-      // Predict the issue order from the cycles of the last beats
+      // Predict the issue order from the cycles of the last beats: inserts from rx_in and tx_out,
+      // templates from tx_in with the latency of the lone template
       p.wait_lasts(1, base_rx + gaps_in.size(), where);
-      p.wait_lasts(0, base_tx + gaps_out.size(), where);
+      p.wait_lasts(0, base_tx + gaps_out.size() - templates, where);
       if (p.rx_in_last.size() < base_rx + gaps_in.size() ||
-          p.tx_last.size() < base_tx + gaps_out.size())
+          p.tx_last.size() < base_tx + gaps_out.size() - templates ||
+          p.tx_in_last.size() < base_tx_in + gaps_out.size())
         return;
       add_requests(m, 1, base_rx, specs_in);
-      add_requests(m, 0, base_tx, specs_out);
+      foreach (specs_out[k]) begin
+        gq_arb_request r;
+        if (k < tmpl.size() && tmpl[k]) begin
+          r = new(ARB_ENGINE, p.tx_in_last[base_tx_in+k] + latency, specs_out[k].seq);
+        end else begin
+          r = new(ARB_EGRESS, p.tx_last[base_tx] + TX_LAST_TO_REQUEST, specs_out[k].seq);
+          base_tx++;
+        end
+        m.requests.push_back(r);
+      end
       m.run();
       note(m);
       gq_report::info($sformatf(
-                      "%s: %0d issues, %0d contested, issue order (request@cycle after the send)%s",
+                      "%s: %0d issues, %0d contested, %0d by three, issue order (request@cycle after the send)%s",
                       where,
                       m.order.size(),
                       m.contested,
+                      m.three_way,
                       m.show(
                           sent
                       )
@@ -1979,15 +2098,16 @@ package gq_regs_top_tests;
 
       // Records in issue order, each for its own key
       foreach (m.order[k]) begin
-        if (k >= recs.size() || !record_is(recs[k], EV_STORE_FULL, m.order[k])) begin
+        if (k >= recs.size() || !record_is(recs[k], m.order[k].kind(), m.order[k])) begin
           order_ok = 0;
           gq_report::error($sformatf(
-                           "%s: record %0d is %s, model: store full of %s issued in cycle %0d",
+                           "%s: record %0d is %s, model: %s of %s issued in cycle %0d",
                            where,
                            k,
                            (k < recs.size()) ? rec_str(
                                recs[k]
                            ) : "missing",
+                           m.order[k].kind().name(),
                            m.order[k].name(),
                            m.order[k].issued - sent
                            ));
@@ -2016,15 +2136,18 @@ package gq_regs_top_tests;
         read_parity[(r.cycle^m.order[0].outcome())&1]++;
       end
 
-      // Counters of both classes
+      // Counters of the three outcomes
       read_at_edge(A_CNT_SYNC_STORE_FULL, full_sync[1]);
       read_at_edge(A_CNT_STORE_FULL_OTHER, full_other[1]);
-      gq_report::check(full_sync[1] - full_sync[0] == gaps_out.size() &&
-                       full_other[1] - full_other[0] == gaps_in.size(), $sformatf(
-                       "%s: CNT_SYNC_STORE_FULL +%0d and CNT_STORE_FULL_OTHER +%0d",
+      read_at_edge(A_CNT_TEMPLATE_DROP, drops[1]);
+      gq_report::check(full_sync[1] - full_sync[0] == gaps_out.size() - templates &&
+                       full_other[1] - full_other[0] == gaps_in.size() &&
+                       drops[1] - drops[0] == templates, $sformatf(
+                       "%s: CNT_SYNC_STORE_FULL +%0d, CNT_STORE_FULL_OTHER +%0d, CNT_TEMPLATE_DROP +%0d",
                        where,
                        full_sync[1] - full_sync[0],
-                       full_other[1] - full_other[0]
+                       full_other[1] - full_other[0],
+                       drops[1] - drops[0]
                        ));
       q.env.wait_quiet();
       q.env.check_point(where);
@@ -2036,12 +2159,15 @@ package gq_regs_top_tests;
     localparam int unsigned FILL_IN = 31;
     localparam int unsigned FILL_OUT = 32;
     localparam int unsigned MEET_FRAMES = 8;
+    localparam int unsigned MIXED_FRAMES = 10;
     gq_arb_probe p = new(q.env);
     gq_arb_run a = new(q, p);
     int offsets[5] = '{0, 1, -1, 2, -2};
     int unsigned meet_gap = 2 + D_TX + TX_LAST_TO_REQUEST - RX_LAST_TO_REQUEST;
     int unsigned gaps_in[$];
     int unsigned gaps_out[$];
+    bit no_templates[$];
+    bit tmpl[$];
     logic [31:0] v;
 
     // Master with hardware Follow_Up and age-out off, so only the sent requests are issued
@@ -2073,7 +2199,7 @@ package gq_regs_top_tests;
         gaps_in.push_back(0);
         gaps_out.push_back(0);
       end
-      for (int unsigned phase = 0; phase < 2; phase++) a.burst("meeting", lead, gaps_in, gaps_out, phase);
+      for (int unsigned phase = 0; phase < 2; phase++) a.burst("meeting", lead, gaps_in, gaps_out, no_templates, phase);
     end
 
     // Bursts with drawn spacing
@@ -2090,7 +2216,22 @@ package gq_regs_top_tests;
         gaps_in.push_back(gap + ((stretch == 0) ? 1 : 0));
         gaps_out.push_back(gap + ((stretch == 1) ? 1 : 0));
       end
-      for (int unsigned phase = 0; phase < 2; phase++) a.burst("drawn", lead, gaps_in, gaps_out, phase);
+      for (int unsigned phase = 0; phase < 2; phase++) a.burst("drawn", lead, gaps_in, gaps_out, no_templates, phase);
+    end
+
+    // Bursts with a template after every Sync, so that the engine takes part and the ingress
+    // FIFO backs up
+    for (int n = 0; n < 2; n++) begin
+      int unsigned lead = (n == 0) ? ARB_ENGINE : urange(ARB_INGRESS, ARB_EGRESS);
+      gaps_in  = '{urange(4, 10)};
+      gaps_out = '{2};
+      tmpl = '{0};
+      for (int k = 1; k < MIXED_FRAMES; k++) begin
+        gaps_in.push_back(0);
+        gaps_out.push_back(0);
+        tmpl.push_back(k % 2);
+      end
+      for (int unsigned phase = 0; phase < 2; phase++) a.burst("mixed", lead, gaps_in, gaps_out, tmpl, phase);
     end
 
     // What the test reached
@@ -2104,11 +2245,14 @@ package gq_regs_top_tests;
                     a.deferred
                     ));
     gq_report::info($sformatf(
-                    "%0d contested issues, %0d not to the ingress and %0d not to the egress path, at most %0d requests in one FIFO, %0d EVQ_STATUS reads (%0d and %0d on the two cycle parities)",
+                    "%0d contested issues, %0d among three, %0d not to the ingress and %0d not to the egress path, at most %0d requests in the ingress or egress FIFO, at most %0d waiting to issue in one FIFO, engine latency %p, %0d EVQ_STATUS reads (%0d and %0d on the two cycle parities)",
                     a.contested,
+                    a.three_way,
                     a.not_ingress_first,
                     a.not_egress_first,
                     a.deepest,
+                    a.most_waiting,
+                    a.engine_latency,
                     a.status_reads,
                     a.read_parity[0],
                     a.read_parity[1]
@@ -2119,6 +2263,10 @@ package gq_regs_top_tests;
                      "scenario reached: each path loses the last entry");
     gq_report::check(a.not_ingress_first >= 8 && a.not_egress_first >= 8,
                      "scenario reached: contested issues that neither fixed priority gives");
+    gq_report::check(a.engine_latency.size() >= 4 && all_equal(a.engine_latency, a.engine_latency[0]),
+                     "every lone template presented at one latency after its last beat on tx_in");
+    gq_report::check(a.three_way >= 4 && a.most_waiting >= 2,
+                     "scenario reached: three requesters at once, two requests waiting in one FIFO");
     gq_report::check(a.read_parity[0] >= 20 && a.read_parity[1] >= 20,
                      "scenario reached: EVQ_STATUS read on both cycle parities of the outcomes");
     q.env.expect_min[CNT_SYNC_STORE_FULL] = 20;
@@ -2127,6 +2275,7 @@ package gq_regs_top_tests;
     q.env.expect_min[CNT_DUPLICATE_OTHER] = 5;
     q.env.expect_min[CNT_SYNC_FOLLOW_UP] = 3;
     q.env.expect_min[CNT_DELAY_RESP_SENT] = 3;
+    q.env.expect_min[CNT_TEMPLATE_DROP] = 20;
     q.env.finish();
   endtask
 
