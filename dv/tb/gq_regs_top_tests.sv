@@ -1566,15 +1566,11 @@ package gq_regs_top_tests;
     endfunction
 
     function string show(longint base);
+      string letters = "IET";
       string s = "";
       foreach (order[i])
-      s = {
-        s,
-        $sformatf(
-            " %s%0d@%0d", (order[i].source == ARB_INGRESS) ? "I" : (order[i].source == ARB_EGRESS) ? "E" : "T",
-            order[i].seq, order[i].issued - base
-        )
-      };
+      s = {s, $sformatf(" %s%0d@%0d", letters.substr(order[i].source, order[i].source),
+                        order[i].seq, order[i].issued - base)};
       return s;
     endfunction
   endclass
@@ -1786,8 +1782,9 @@ package gq_regs_top_tests;
                        ));
       q.env.wait_cycles(4);
       take_records(1, where, recs);
-      gq_report::check(recs.size() == 1 && record_is(recs[0], EV_DUPLICATE, m.order[0]), $sformatf(
-                       "%s: lone %s gives a duplicate record for its key", where, m.order[0].name()));
+      gq_report::check(recs.size() == 1 && record_is(recs[0], EV_DUPLICATE, m.order[0]),
+                       $sformatf("%s: lone %s gives a duplicate record for its key", where,
+                                 m.order[0].name()));
     endtask
 
     // A lone template for a key that the full store lacks, which leaves the engine as the
@@ -1991,7 +1988,8 @@ package gq_regs_top_tests;
       end
       gq_report::check(found, $sformatf("spacing found for an engine latency of %0d", latency));
       for (int k = 1; k < gaps_out.size(); k++) gaps_out[k] = tmpl[k] ? to_tmpl : to_sync;
-      if (((int'(RX_LAST_TO_REQUEST + 2 + gaps_in[0]) - int'(gaps_out[0] + 4 + to_tmpl) - latency) % 2) != 0)
+      if (((int'(RX_LAST_TO_REQUEST + 2 + gaps_in[0]) - int'(gaps_out[0] + 4 + to_tmpl) -
+            latency) % 2) != 0)
         gaps_in[0]++;
     endfunction
 
@@ -2199,7 +2197,8 @@ package gq_regs_top_tests;
         gaps_in.push_back(0);
         gaps_out.push_back(0);
       end
-      for (int unsigned phase = 0; phase < 2; phase++) a.burst("meeting", lead, gaps_in, gaps_out, no_templates, phase);
+      for (int unsigned phase = 0; phase < 2; phase++)
+      a.burst("meeting", lead, gaps_in, gaps_out, no_templates, phase);
     end
 
     // Bursts with drawn spacing
@@ -2216,7 +2215,8 @@ package gq_regs_top_tests;
         gaps_in.push_back(gap + ((stretch == 0) ? 1 : 0));
         gaps_out.push_back(gap + ((stretch == 1) ? 1 : 0));
       end
-      for (int unsigned phase = 0; phase < 2; phase++) a.burst("drawn", lead, gaps_in, gaps_out, no_templates, phase);
+      for (int unsigned phase = 0; phase < 2; phase++)
+      a.burst("drawn", lead, gaps_in, gaps_out, no_templates, phase);
     end
 
     // Bursts with a template after every Sync, so that the engine takes part and the ingress
@@ -2231,7 +2231,8 @@ package gq_regs_top_tests;
         gaps_out.push_back(0);
         tmpl.push_back(k % 2);
       end
-      for (int unsigned phase = 0; phase < 2; phase++) a.burst("mixed", lead, gaps_in, gaps_out, tmpl, phase);
+      for (int unsigned phase = 0; phase < 2; phase++)
+      a.burst("mixed", lead, gaps_in, gaps_out, tmpl, phase);
     end
 
     // What the test reached
@@ -2263,10 +2264,11 @@ package gq_regs_top_tests;
                      "scenario reached: each path loses the last entry");
     gq_report::check(a.not_ingress_first >= 8 && a.not_egress_first >= 8,
                      "scenario reached: contested issues that neither fixed priority gives");
-    gq_report::check(a.engine_latency.size() >= 4 && all_equal(a.engine_latency, a.engine_latency[0]),
+    gq_report::check(a.engine_latency.size() >= 4 &&
+                     all_equal(a.engine_latency, a.engine_latency[0]),
                      "every lone template presented at one latency after its last beat on tx_in");
     gq_report::check(a.three_way >= 4 && a.most_waiting >= 2,
-                     "scenario reached: three requesters at once, two requests waiting in one FIFO");
+                     "scenario reached: three requesters at once, two waiting in one FIFO");
     gq_report::check(a.read_parity[0] >= 20 && a.read_parity[1] >= 20,
                      "scenario reached: EVQ_STATUS read on both cycle parities of the outcomes");
     q.env.expect_min[CNT_SYNC_STORE_FULL] = 20;
