@@ -259,9 +259,18 @@ checks. *Not checked* marks an item that no test checks.
    * - Age-out and flush requests issued next to a role change, and the
        next request for the same entry
      - ``frm_age_role_window``
-   * - Store arbiter order, FIFO bound, outcome 7 cycles after issue
-     - unit only (``match_arbiter``, ``match_fifo_bound``, formal
-       ``gq_match_arb`` and ``gq_match``)
+   * - Store arbiter order between ingress, egress and engine requests,
+       outcome 8 cycles after a request to an idle store
+     - ``frm_arb_order`` (``match_arbiter`` and formal ``gq_match_arb`` in
+       the unit bench)
+   * - Store FIFO bound, issue in p + 1 and outcome in i + 7 as separate
+       latencies
+     - unit only (``match_fifo_bound``, formal ``gq_match_arb`` and
+       ``gq_match``). An event frame takes two beats on each path, and
+       the engine's templates share ``tx_in`` with the egress frames, so
+       the ports present at most one request per cycle between them and no
+       FIFO holds more than two. The ports show only the sum of the two
+       latencies.
    * - Role change while requests are in flight
      - ``frm_role_inflight`` (egress requests), ``match_rand_roles`` in the
        unit bench
@@ -304,7 +313,10 @@ checks. *Not checked* marks an item that no test checks.
        ``reg_reset``)
    * - Servo within 0.1 ns and 0.01 ppb of the float model over 4,096
        updates
-     - unit only (``servo_*``); ``lock_*`` compare 192 updates
+     - unit only (``servo_*``); ``lock_*`` compare 192 updates. At the
+       20 us Sync interval, 4,096 updates take 49 million cycles at the top
+       level, over an hour of simulation at the rate of the lock tests,
+       against the half hour that the whole check aims at.
    * - Locked time error under 2 ns
      - ``lock_pos_1s``, ``lock_pos_10us``, ``lock_neg_1s``,
        ``lock_neg_10us``
@@ -505,6 +517,24 @@ least two offsets on each side where they fall apart. The drops meet at
 offset 8 in both sweeps. No other counter but ``CNT_EVQ_DROP`` has two
 sources. The counters cannot be preset, so the wrap at 2^32 needs a unit or
 formal check.
+
+``frm_arb_order`` runs in master role with age-out disabled, so that only the
+requests it sends are issued, and fills the store with 32 egress Syncs and
+31 ingress Delay_Reqs. An ingress Delay_Req and an egress Sync then compete for
+the last entry, presented in the same cycle or one or two cycles apart, after
+a lone duplicate insert from either path or a lone template, so that the
+round robin starts from a known requester (15 pairs). The loser must give one
+``EV_STORE_FULL`` record with its own key in the cycle that the issue order
+gives, and the winner's template must come back filled. With the store full,
+bursts of ingress and egress inserts, some with a Follow_Up template after
+every Sync so that the engine competes too, run twice with ``EVQ_STATUS`` read
+every other cycle on opposite parities. A round-robin model written from the
+specification takes the presentation cycles from the ports (the last beat on
+``rx_in`` or ``tx_out`` plus 5, and for templates the last beat on ``tx_in``
+plus an engine latency that the test measures from a lone template and checks
+every time) and predicts every record, ``irq`` cycle, ``EVQ_STATUS`` read and
+counter. The run reaches 81 contested issues, 12 of them with all three
+requesters waiting.
 
 ``frm_role_read_rx`` changes the role so that the new value takes effect in
 L + 3, L + 4 and L + 5 for a frame whose last beat is on ``rx_in`` in cycle L,
