@@ -569,7 +569,10 @@ measures it (4 cycles) from an early template's age-out and checks it in
 every control round.
 
 Each new test was run against a copy of the testbench or the RTL with one
-fault, and fails on it:
+fault, and fails on it. The RTL faults of ``frm_age_role_window``,
+``lock_cmd_pairs`` and ``frm_arb_order`` were planted in one copy behind a
+run-time selection, as ``make mutants`` plants its rows, and each run selected
+one of them. The same build passed all three tests with none selected.
 
 .. list-table::
    :header-rows: 1
@@ -682,6 +685,51 @@ fault, and fails on it:
      - fails with 23 errors (the layout check and every record with a
        domain or sequenceId), and ``frm_evq_order`` with 6; ``frm_full``
        and ``frm_template_order`` pass on the same copy
+   * - ``frm_age_role_window``
+     - the store acts on age-out and flush requests issued next to a role
+       change (``!role_moved`` dropped from ``target_ok`` in
+       ``gq_match.sv``)
+     - fails with 67 errors (outcomes in the slots of voided requests, up
+       to six cycles early)
+   * - ``frm_age_role_window``
+     - the port model voids no request, and in other copies it voids those
+       issued from i - 1 to i + 4, or from i to i + 3
+     - fails with 601, 3,064 and 323 errors (run on the test before the
+       specification gave the earliest next request for one entry)
+   * - ``lock_cmd_pairs``
+     - a set-time no longer drops a servo slew on its word (one line of
+       ``gq_tod_master.sv``)
+     - fails with 8,194 errors (the slew words after the set-time word)
+   * - ``lock_cmd_pairs``
+     - a servo increment is lost on a set-time word (one line of
+       ``gq_tod_master.sv``)
+     - fails with 24 errors (the servo commands that follow never reach
+       the bus as the models expect)
+   * - ``lock_cmd_pairs``
+     - an ignored software increment takes the place of a servo increment
+       on the same word (one line of ``gq_tod_master.sv``)
+     - fails with 2 errors (the frequency word of both increment meetings)
+   * - ``frm_role_read_rx``
+     - the port model reads the ingress role in L + 3, and in a second copy
+       in L + 5
+     - fails with 458 and 450 errors (the 24 changes landing in L + 4, or
+       in L + 5, decided the other way)
+   * - ``frm_count_double``
+     - two increments of one counter in one cycle count once (one line of
+       ``gq_regs_counters.sv``)
+     - stopped by ``a_read`` of ``gq_regs_fv_chk`` at offset 8, where the
+       two drops meet, after the offsets 2 to 7 passed
+   * - ``frm_arb_order``
+     - the store arbiter searches from ingress in every cycle instead of
+       after the last requester (one line of ``gq_match_arb.sv``)
+     - fails with 148 errors (the wrong loser's ``EV_STORE_FULL`` record at
+       the first pair); the test passes on the same build with no fault
+       selected
+   * - ``frm_arb_order``
+     - the test's round-robin model gives fixed priority to ingress, starts
+       its search at the last requester, or puts the outcome 8 cycles after
+       the issue
+     - fails with 149, 148 and 127 errors
 
 Coverage
 --------

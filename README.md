@@ -91,16 +91,21 @@ gcc, ccache, tshark and Debian's python3-scapy. `.ci/run` installs the
 Debian packages and runs:
 
 ```
-make lint test elab mutants coverage formal
+make check
 ```
 
-Builds, tests, mutants and proofs size their parallel jobs from `nproc`
-(`JOBS`, `GQ_TEST_JOBS`, `FORMAL_JOBS` and `GQ_MUTANT_JOBS` override it).
+`make check` runs lint, test, elab, mutants, coverage and formal in one pool
+of `JOBS` jobs (`nproc` by default). The tests of each harness start as soon
+as that harness is built, longest first by `dv/tests/test_times.txt` (written
+by `make test-times` from a run), and the proofs and mutant copies fill the
+pool once every harness is built. Each of these targets also runs alone with
+its own output, and `make lint test elab mutants coverage formal` runs them
+one after another. `GQ_MUTANT_JOBS` sets the number of mutant jobs.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers. Waivers with reasons are in `rtl/lint/waivers.vlt`. |
-| `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. The system and register harnesses are compiled without C++ optimization (`SIM_UNOPTIMIZED`), which compiles the large generated files about 2.5 times faster but runs the system tests about six times slower (see Run time). |
+| `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. The C++ is compiled at `-O1` (`SIM_OPT`), and the register unit harness, whose tests run for seconds, without optimization (`SIM_UNOPTIMIZED`). Each harness compiles only the testbench files up to the last one it uses in `dv/tb/tb_order.f`. |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`. Each harness is built once in a copy that holds all of its rows behind a run-time selection, a row that does not fit that copy gets a copy of its own, and the rows listed as equivalent are proved (see `dv/mutants/README.rst`). |
 | `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point or on a passing test without data (see `doc/verification.rst`). |
@@ -295,14 +300,14 @@ shared machine, with other builds and simulations running beside them.
 | gq_fup | full | none | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
 | gq_tod | full | none | 18,538 | 2,933 um² | 174 / 410 ps | 26 / 21 ps | 0 | 122 min, 6.8 GB | `make pnr UNIT=gq_tod` |
 | gq_servo | full | none | 28,615 and 1 RAM macro | 4,082 um² | 96 / 390 ps | 26.5 / 16.5 ps | 0 | 157 min, 10.2 GB | `make pnr UNIT=gq_servo` |
+| gq_rx | full | 1 site | 20,964 and 6 RAM macros | 4,645 um² | 400 / 572 ps | 2.1 / 3.7 ps | 0 | 138 min, 9.4 GB | `make pnr UNIT=gq_rx` |
 
-The gq_fup, gq_tod and gq_servo layouts were made from the RTL of this
-version, with the configuration from before the cell padding, so
-`make pnr` on this version places their cells differently.
-
-A layout of gq_rx with the cell padding was started on this version. It was
-still in detailed routing when this version was made, with 994 violations
-left after the third iteration, so it gave no result.
+All four layouts were made from the RTL of this version. The gq_fup, gq_tod
+and gq_servo layouts used the configuration from before the cell padding, so
+`make pnr` on this version places their cells differently. The gq_rx layout
+used this version's configuration, and ran beside a second layout and the
+simulation builds of the test work, with a load average of 20 to 33 on the
+eight cores.
 
 gq_tx and gq_regs synthesize to 29,000 to 31,000 cells and are meant to be
 laid out whole, but have not been laid out yet. gq_match (69,159 cells) is
