@@ -71,6 +71,11 @@ export PLACE_DENSITY ?= 0.55
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 
+# Repair hold with a margin. The gq_tx layout without it met hold after clock
+# tree synthesis, but after routing and extraction 48 write pins of the egress
+# pipe's RAM macros, fed from tx_in, were up to 12.6 ps short of hold at BC.
+export HOLD_SLACK_MARGIN ?= 20
+
 # Count unrouted nets and report slack per corner after the final report
 export POST_FINAL_REPORT_TCL = $(GQ_ROOT)/syn/signoff.tcl
 
