@@ -714,6 +714,11 @@ one of them. The same build passed all three tests with none selected.
        in L + 5
      - fails with 458 and 450 errors (the 24 changes landing in L + 4, or
        in L + 5, decided the other way)
+   * - ``frm_role_read_rx``
+     - the ingress path decides its request with the role of L + 3, through
+       a flop added in ``gq_rx.sv``
+     - fails with 108 errors; ``frm_capture_read_rx`` fails with 6 on the
+       same copy
    * - ``frm_count_double``
      - two increments of one counter in one cycle count once (one line of
        ``gq_regs_counters.sv``)

@@ -365,16 +365,20 @@ is empty.
   `tx_in` must keep the `tkeep` rule of the specification (all ones except
   on the last beat, contiguous from bit 0 there). `gq_rx_chk` and `gq_tx_chk`
   check it.
-- Top-level reach: a few items of the release audit in
-  `doc/verification.rst` are checked only by a unit testbench or a formal
-  run. Among them are a template slot freed and taken in the same cycle (the
-  cycle is not visible at the ports, so `frm_slot_race` checks the outcome
-  and formal `gq_fup` the cycle), two increments of `CNT_TEMPLATE_DROP` in one
-  cycle, the order of the store's arbiter, and the servo against the float
-  model over 4,096 updates (the lock tests compare 192). A probe that kept the
-  store from voiding age-out requests issued next to a role change was not
-  caught by any top-level test, because none has an entry expire in those
-  cycles.
+- Top-level reach: every row of the release audit in `doc/verification.rst`
+  names a top-level test or says why it has none. Four items stay with a
+  unit testbench or a formal run: the cycle in which a template slot is
+  freed and taken (`frm_slot_race` checks the outcome), the store's FIFO
+  bound and its issue and outcome latencies taken apart (the ports present
+  at most one request per cycle and show only the sum), the counter wrap at
+  2^32, and the servo against the float model over 4,096 updates (over an
+  hour of simulation at the top level, so the lock tests compare 192). The
+  read cycle of `servo_en` is swept at the top level for an ingress Sync only,
+  not for Follow_Up and Delay_Resp.
+- `lock_cmd_pairs` cannot show a software slew meeting a servo step on their
+  own word, because the specification drops a slew that meets a step
+  whether or not the software command is ignored, and the servo never
+  issues an increment alone or a forced step in that test.
 - The specification gives no tolerance for `SERVO_STATE6` to 13 against the
   float model. The lock tests allow 1e-6 of each covariance plus 16 units of
   the last place, and compare all sixteen readback registers bit for bit with
