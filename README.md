@@ -108,7 +108,7 @@ one after another. `GQ_MUTANT_JOBS` sets the number of mutant jobs.
 | `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. The C++ is compiled at `-O1` (`SIM_OPT`), and the register unit harness, whose tests run for seconds, without optimization (`SIM_UNOPTIMIZED`). Each harness compiles only the testbench files up to the last one it uses in `dv/tb/tb_order.f`. |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
 | `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`. Each harness is built once in a copy that holds all of its rows behind a run-time selection, a row that does not fit that copy gets a copy of its own, and the rows listed as equivalent are proved (see `dv/mutants/README.rst`). |
-| `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point or on a passing test without data (see `doc/verification.rst`). |
+| `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point, on a passing test without data or on an exclusion whose lines are hit or gone (see `doc/verification.rst`). |
 | `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue and its RAM, the template slots and the match store, and of the counters' wrap and read latency (see `doc/verification.rst`). |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners, of the whole core and of each unit alone (not in CI). |
 | `make pnr` | The stock OpenROAD flow on each unit through its block in `syn/blocks/` (`UNIT=gq_fup` for one), checked by `syn/check_pnr.py` for routed nets, router DRC and setup and hold slack at WC and BC (not in CI). |
@@ -116,44 +116,35 @@ one after another. `GQ_MUTANT_JOBS` sets the number of mutant jobs.
 
 ### Run time
 
-The check command was timed with `/usr/bin/time` on clean clones with an
-empty HOME, on part of the shared eight-core machine here (`taskset`, so
-`nproc` reports the cores given). A layout and other builds were running on
-the machine at the same time, so the wall times are longer than on an idle
-machine with that many cores. The processor times are those of the check
-alone.
+`.ci/run` was timed with `/usr/bin/time` on clean clones of this version with
+an empty HOME, on the eight-core machine here. The two-core run was held to
+two cores with `taskset`, so `nproc` reported two, and no other process ran
+on them. Its processor time is the busy time of those two cores from
+`/proc/stat`, because the z3 processes that the simulator starts for
+`randomize()` are never waited for, so `/usr/bin/time` leaves them out. A
+layout of gq_tx and a simulation build ran on the other six cores. The
+Debian packages were already installed, so the install step took seconds.
 
-| Version | Cores | Wall time | Processor time | Make target |
-| --- | --- | --- | --- | --- |
-| This version (142 simulation tests, 20 formal runs) | 4 | 55.7 min | 9,801 s (163 min) | `.ci/run` |
-| The version before its last 15 top-level tests and the counter proof | 2 | 98.6 min | 8,702 s (145 min) | `.ci/run` |
+| Version | Cores | Wall time | Processor time | Target | Make target |
+| --- | --- | --- | --- | --- | --- |
+| This version (147 simulation tests, 30 mutant rows, 20 formal runs) | 2 | 37.1 min | 4,435 s (74 min) | under 75 min | `.ci/run` (`make check`) |
+| The version before `make check`, the mutant schemata and `-O1` | 2 | 98.6 min (loaded machine) | 8,702 s without z3 | | `.ci/run` |
+| The same version, idle machine | 8 | 37 min | 10,176 s | about 30 min | `.ci/run` |
 
-On an idle two-core machine the processor time of this version alone comes
-to about 82 minutes. In the two-core run the stages took the following times.
+`make check` keeps the cores busy from the first build to the last mutant.
+The tests of a harness start as soon as it is built, the longest first, and
+the proofs and the mutant copies take the jobs that the tests leave free once
+every harness is built. In the two-core run the five harness builds took
+1,116 s of processor time (`gq_tb_single` 602 s and `gq_tb_system` 369 s,
+Verilator and C++ at `-O1` together), and the four mutant schemata 325 s.
 
-| Stage | Wall time | Processor time |
-| --- | --- | --- |
-| Package install, `make lint` and the five harness builds | 19.8 min | 1,505 s for the builds |
-| `make test`, 127 simulation tests from random initial state | 50.3 min | 4,170 s in the simulators |
-| `make elab` | 15 s | |
-| `make mutants`, 30 rows | 25.0 min | |
-| `make coverage` (merge only) | 10 s | |
-| `make formal`, 19 runs | 3.1 min | 295 s |
-
-Of the simulation time, the lock tests, the two accuracy tests and the 24
-servo unit tests take most. The frame tests with random frames also spend
-about a minute each in the constraint solver that `randomize()` calls, which
-is not counted in the simulator's figure. Each harness build prints its wall
-and processor time.
-
-A version before these took 13,696 s (228 min) of processor time, with `make
-mutants` the largest share. There, a row whose mutation changes a generated
-header rebuilt its whole harness from about 190 files at `-Os`, and every
-file paid about two seconds to load the design's precompiled header. The
-mutant copies now compile in groups and without optimization (see
-`dv/mutants/README.rst`), and their tests stop at the first error. The
-register unit harness also compiles without optimization, because its tests
-run for about two seconds in all.
+The savings against the version before come from three changes. The C++ of
+the harnesses is compiled at `-O1` instead of `-Os`, which halves the build
+of the system harness and speeds up the tests, and each harness compiles only
+the testbench files that it uses. `make mutants` builds each harness once with
+all of its rows behind a run-time selection (see `dv/mutants/README.rst`),
+where it built a copy per row before. The random frame tests call the
+constraint solver less often, and the stages share one pool of jobs.
 
 ## Synthesis
 
@@ -327,8 +318,8 @@ slack than the full store would have (about 180 ps more in synthesis).
 | Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.037 ns (+100 ppm, 1 s off), 0.030 ns (+100 ppm, 10 us off), 0.036 ns (-100 ppm, 1 s off), 0.016 ns (-100 ppm, 10 us off); 0.004 and 0.006 ns on either side of a raised step threshold, 0.004 ns with one outlier | `make test` (`lock_*`) |
 | Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000015 ns and 0.000040 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
 | Servo acquisition from reset, +-100 ppm and 1 s off, 20 us, 62.5 ms and 1 s Syncs | at most one step, locked from the fifth Sync (specification) | one step, no rejected sample, locked from Sync 5 in every case, 0.20 to 0.59 ns peak after lock | `make test` (`servo_acquire_*`) |
-| Simulation tests and the C header test | every test passes | 142 simulation tests and the header test pass, each simulation from random initial state | `make test` |
-| RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,720 of 2,724), 100% of branches (728 of 728), 141 of 141 cover points | `make coverage` |
+| Simulation tests and the C header test | every test passes | 147 simulation tests and the header test pass, each simulation from random initial state | `make test` |
+| RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,724 of 2,728), 100% of branches (730 of 730), 141 of 141 cover points | `make coverage` |
 | Formal runs | every run passes | 20 of 20 pass: 18 proved by k-induction, 2 bounded to 8 cycles (see known issues) | `make formal` |
 | Planted test bugs, all 30 rows | every row killed, proved equivalent or one of two waivers | 24 killed, 4 proved equivalent (M14, M18, M19, M26), 2 waived (M03, M04) | `make mutants` |
 | Cells and area after synthesis, whole core | none given | 208,720 cells, 38,755 um², 30 RAM macros | `make synth` |
@@ -388,9 +379,7 @@ is empty.
   test `match_payload_bound` fails with a 4-word buffer but not with an
   8-word one, so the depth of 12 rests on the bound in the design review
   (R3-6). The servo's 32 registers use 32 of the 128 words of its macro.
-- Check time: `.ci/run` of this version needs 163 minutes of processor
-  time (see Run time), so an idle two-core machine needs about 82 minutes.
-  That is inside the 120-minute limit, but this version has not been timed
-  on two cores. The version before its last 15 tests took 98.6 minutes on two
-  cores of the loaded machine. `make test` is the largest share, mostly the
-  lock, accuracy and servo tests.
+- Check time: `.ci/run` took 37.1 minutes on two cores (see Run time). Note
+  that the processor time that `/usr/bin/time` gives for a test leaves out
+  the z3 processes of `randomize()`, which are most of the time of the random
+  frame tests.
