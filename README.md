@@ -123,11 +123,14 @@ on them. Its processor time is the busy time of those two cores from
 `/proc/stat`, because the z3 processes that the simulator starts for
 `randomize()` are never waited for, so `/usr/bin/time` leaves them out. A
 layout of gq_tx and a simulation build ran on the other six cores. The
-Debian packages were already installed, so the install step took seconds.
+eight-core run used every core while the gq_tx layout ran on four of them,
+so it is slower than on an idle machine. The Debian packages were already
+installed, so the install step took seconds.
 
 | Version | Cores | Wall time | Processor time | Target | Make target |
 | --- | --- | --- | --- | --- | --- |
 | This version (147 simulation tests, 30 mutant rows, 20 formal runs) | 2 | 37.1 min | 4,435 s (74 min) | under 75 min | `.ci/run` (`make check`) |
+| This version, with a layout on four of the cores | 8 | 18.7 min | 4,188 s without z3 | about 30 min | `.ci/run` (`make check`) |
 | The version before `make check`, the mutant schemata and `-O1` | 2 | 98.6 min (loaded machine) | 8,702 s without z3 | | `.ci/run` |
 | The same version, idle machine | 8 | 37 min | 10,176 s | about 30 min | `.ci/run` |
 
@@ -379,7 +382,8 @@ is empty.
   test `match_payload_bound` fails with a 4-word buffer but not with an
   8-word one, so the depth of 12 rests on the bound in the design review
   (R3-6). The servo's 32 registers use 32 of the 128 words of its macro.
-- Check time: `.ci/run` took 37.1 minutes on two cores (see Run time). Note
+- Check time: `.ci/run` took 37.1 minutes on two cores and 18.7 minutes on
+  eight (see Run time). Note
   that the processor time that `/usr/bin/time` gives for a test leaves out
   the z3 processes of `randomize()`, which are most of the time of the random
   frame tests.
