@@ -295,16 +295,30 @@ shared machine, with other builds and simulations running beside them.
 | gq_tod | full | none | 18,538 | 2,933 um² | 174 / 410 ps | 26 / 21 ps | 0 | 122 min, 6.8 GB | `make pnr UNIT=gq_tod` |
 | gq_servo | full | none | 28,615 and 1 RAM macro | 4,082 um² | 96 / 390 ps | 26.5 / 16.5 ps | 0 | 157 min, 10.2 GB | `make pnr UNIT=gq_servo` |
 | gq_rx | full | 1 site | 20,964 and 6 RAM macros | 4,645 um² | 400 / 572 ps | 2.1 / 3.7 ps | 0 | 138 min, 9.4 GB | `make pnr UNIT=gq_rx` |
+| gq_tx | full | 1 site | 34,219 and 4 RAM macros | 6,082 um² | 29 / 546 ps | 45 / 3.7 ps | 0 | 88 min, 12.4 GB | `make pnr UNIT=gq_tx` |
 
-All four layouts were made from the RTL of this version. The gq_fup, gq_tod
+All five layouts were made from the RTL of this version. The gq_fup, gq_tod
 and gq_servo layouts used the configuration from before the cell padding, so
 `make pnr` on this version places their cells differently. The gq_rx layout
-used this version's configuration, and ran beside a second layout and the
-simulation builds of the test work, with a load average of 20 to 33 on the
-eight cores.
+used this version's configuration without the hold margin below, and ran
+beside the first gq_tx layout and the simulation builds of the test work,
+with a load average of 20 to 33 on the eight cores.
 
-gq_tx and gq_regs synthesize to 29,000 to 31,000 cells and are meant to be
-laid out whole, but have not been laid out yet. gq_match (69,159 cells) is
+The first gq_tx layout, without a hold margin, routed every net with no DRC
+violation and met setup at both corners and hold at WC, but 48 write pins of
+the egress pipe's RAM macros were up to 12.6 ps short of hold at BC (185.7 ps
+in all). Their data comes from `tx_in` through one multiplexer, hold repair
+after clock tree synthesis had found no violation, and the shortfall showed
+only with the extracted parasitics after routing. `syn/config.mk` now sets
+`HOLD_SLACK_MARGIN` to 20 ps, so that repair leaves room for that difference.
+The gq_tx layout in the table was run again from clock tree synthesis with
+that margin on the placement of the first run, which the margin does not
+change (the floorplan takes the lesser of the margin and zero). Its run time
+is that of the first run's synthesis and placement and the rerun's 56
+minutes.
+
+gq_regs synthesizes to 29,388 cells and is meant to be laid out whole, but
+has not been laid out yet. gq_match (69,159 cells) is
 past what the router can hold here. `make pnr UNIT=gq_match` lays it out at 8
 entries with its entry RAMs at 64 words (30,758 cells after synthesis), and
 has not been run yet. 16 entries (36,274 cells) were not chosen because the
@@ -328,7 +342,7 @@ slack than the full store would have (about 180 ps more in synthesis).
 | Cells and area after synthesis, whole core | none given | 208,720 cells, 38,755 um², 30 RAM macros | `make synth` |
 | Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 275 ps (servo), every unit path group positive | `make synth` |
 | Synthesized netlist from unknown state in Icarus | controls known after reset, one test passes | passes on the netlist of this version | `make synth-gl` |
-| Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 | gq_fup, gq_tod and gq_servo pass (setup slack 96 ps or more, hold 0.1 ps or more); gq_rx, gq_tx, gq_regs and gq_match (at 8 entries) have not been laid out | `make pnr` |
+| Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 gq_fup, gq_tod, gq_servo, gq_rx and gq_tx pass (setup slack 29 ps or more, hold 0.1 ps or more); gq_regs and gq_match (at 8 entries) have not been laid out | `make pnr` |
 
 ## Known issues
 
@@ -336,9 +350,11 @@ Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
 them, reports them as known, and does not fail on them. In this version it
 is empty.
 
-- Release: this version is not a release. Four of the seven units (gq_rx,
-  gq_tx, gq_regs and gq_match at its reduced size) have not been laid out
-  (see Place and route), so `make pnr` does not yet pass for every unit.
+- Release: this version is not a release. Two of the seven units (gq_regs,
+  and gq_match at its reduced size) have not been laid out (see Place and
+  route), so `make pnr` has not yet passed for every unit. The gq_fup, gq_tod,
+  gq_servo and gq_rx layouts were made without the hold margin that
+  `syn/config.mk` now sets.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
