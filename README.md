@@ -131,8 +131,8 @@ installed, so the install step took seconds.
 | --- | --- | --- | --- | --- | --- |
 | This version (147 simulation tests, 30 mutant rows, 20 formal runs) | 2 | 37.1 min | 4,435 s (74 min) | under 75 min | `.ci/run` (`make check`) |
 | This version, with a layout on four of the cores | 8 | 18.7 min | 4,188 s without z3 | about 30 min | `.ci/run` (`make check`) |
-| The version before `make check`, the mutant schemata and `-O1` | 2 | 98.6 min (loaded machine) | 8,702 s without z3 | | `.ci/run` |
-| The same version, idle machine | 8 | 37 min | 10,176 s | about 30 min | `.ci/run` |
+| The version before this one (142 simulation tests), idle machine | 8 | 37 min | 10,176 s | about 30 min | `.ci/run` |
+| An earlier version (127 simulation tests), loaded machine | 2 | 98.6 min | 8,702 s without z3 | under 75 min | `.ci/run` |
 
 `make check` keeps the cores busy from the first build to the last mutant.
 The tests of a harness start as soon as it is built, the longest first, and
@@ -141,7 +141,7 @@ every harness is built. In the two-core run the five harness builds took
 1,116 s of processor time (`gq_tb_single` 602 s and `gq_tb_system` 369 s,
 Verilator and C++ at `-O1` together), and the four mutant schemata 325 s.
 
-The savings against the version before come from three changes. The C++ of
+The savings against the version before come from these changes. The C++ of
 the harnesses is compiled at `-O1` instead of `-Os`, which halves the build
 of the system harness and speeds up the tests, and each harness compiles only
 the testbench files that it uses. `make mutants` builds each harness once with
