@@ -322,13 +322,13 @@ package gq_pkg;
   function automatic gq_event_t evq_source_fields(int unsigned source);
     gq_event_t fields;
     fields      = '0;
-    fields.kind = gq_event_e'('1);
+    fields.kind = gq_event_e'({$bits(gq_event_e){1'b1}});
     if (source inside {EVQ_SRC_TOD, EVQ_SRC_TX, EVQ_SRC_MATCH, EVQ_SRC_SERVO}) begin
       fields.ts_valid = 1'b1;
       fields.epoch    = '1;
       fields.ts       = '1;
     end
-    if (source == EVQ_SRC_MATCH) fields.mcls = gq_mclass_e'('1);
+    if (source == EVQ_SRC_MATCH) fields.mcls = gq_mclass_e'({$bits(gq_mclass_e){1'b1}});
     if (source inside {EVQ_SRC_MATCH, EVQ_SRC_FUP}) fields.slot = '1;
     if (source inside {EVQ_SRC_TX, EVQ_SRC_FUP}) fields.msg_type = '1;
     if (source inside {EVQ_SRC_TX, EVQ_SRC_MATCH, EVQ_SRC_FUP}) begin
@@ -453,9 +453,13 @@ package gq_pkg;
   localparam logic [31:0] GQ_VERSION = 32'h0001_0000;
 
   localparam int unsigned SERVO_STATES = 16;
-  // Servo parameter resets, SERVO_PARAM7 down to SERVO_PARAM0
+  // Servo parameter resets and writable bits, SERVO_PARAM7 down to SERVO_PARAM0
   localparam logic [SERVO_PARAMS*32-1:0] SERVO_PARAM_RESET = {
     32'h4000_0000, 32'd256, 32'h0000_0804, 32'd1000, 32'd256, 32'h0100_0000, 32'h0000_4000, 32'd256
+  };
+  localparam logic [SERVO_PARAMS*32-1:0] SERVO_PARAM_MASK = {
+    32'h7FFF_FFFF, 32'hFFFF_FFFF, 32'h0000_FF1F, 32'h3FFF_FFFF, 32'h0000_FFFF, 32'hFFFF_FFFF,
+    32'hFFFF_FFFF, 32'hFFFF_FFFF
   };
   localparam int unsigned SERVO_QUEUE_DEPTH = 4;
   localparam int unsigned SERVO_UPDATE_MAX = 2048;

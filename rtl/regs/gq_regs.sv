@@ -132,7 +132,7 @@ module gq_regs
       RW_SLEW_LO:       def = '{REG_SLEW_LO, 32'hFFFF_FFFF, 32'h0};
       default: begin
         def.addr  = REG_SERVO_PARAM0 + 12'(4 * (index - RW_SERVO_PARAM0));
-        def.mask  = 32'hFFFF_FFFF;
+        def.mask  = SERVO_PARAM_MASK[32*(index-RW_SERVO_PARAM0)+:32];
         def.reset = SERVO_PARAM_RESET[32*(index-RW_SERVO_PARAM0)+:32];
       end
     endcase
