@@ -65,14 +65,23 @@ check-all: lint test-report elab check-formal check-coverage check-mutants
 check-formal check-mutants: check-%: | $(foreach h,$(HARNESSES),$(BUILD)/sim/$(h).stamp)
 	+@$(MAKE) --no-print-directory $*
 
-# Lint every shipped build with Verilator and slang
+# Lint one build with Verilator and slang. $(1) names the build, and $(2) holds its defines
+# and extra sources.
+define lint_build
+	@echo "lint: verilator -Wall on gq_ptp_top with $(1)"
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(2) -f $(RTL_F) --top-module gq_ptp_top
+	@echo "lint: verilator -Wall on gq_ptp_top with $(1) and checkers"
+	$(VERILATOR) --lint-only -Wall --assert rtl/lint/waivers.vlt $(2) -f $(RTL_F) -f $(CHK_F) --top-module gq_ptp_top
+	@echo "lint: slang on gq_ptp_top with $(1) and checkers"
+	slang --top gq_ptp_top $(2) -f $(RTL_F) -f $(CHK_F)
+endef
+
+RAM_MODELS := $(sort $(wildcard syn/models/*.v))
+
+# Lint both shipped builds, the flop arrays and the RAM macros that are synthesized
 lint:
-	@echo "lint: verilator -Wall on gq_ptp_top"
-	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module gq_ptp_top
-	@echo "lint: verilator -Wall on gq_ptp_top with checkers"
-	$(VERILATOR) --lint-only -Wall --assert rtl/lint/waivers.vlt -f $(RTL_F) -f $(CHK_F) --top-module gq_ptp_top
-	@echo "lint: slang on gq_ptp_top with checkers"
-	slang --top gq_ptp_top -f $(RTL_F) -f $(CHK_F)
+	$(call lint_build,flop-array RAMs,)
+	$(call lint_build,RAM macros,-DGQ_RAM_MACROS $(RAM_MODELS))
 
 # Build the simulation harnesses, with coverage unless COVERAGE=0
 sim:

@@ -102,17 +102,24 @@ pool once every harness is built. Each of these targets also runs alone with
 its own output, and `make lint test elab mutants coverage formal` runs them
 one after another. `GQ_MUTANT_JOBS` sets the number of mutant jobs.
 
-| Target | What it does |
-| --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers. Waivers with reasons are in `rtl/lint/waivers.vlt`. |
-| `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. The C++ is compiled at `-O1` (`SIM_OPT`), and the register unit harness, whose tests run for seconds, without optimization (`SIM_UNOPTIMIZED`). Each harness compiles only the testbench files up to the last one it uses in `dv/tb/tb_order.f`. |
-| `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
-| `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`. Each harness is built once in a copy that holds all of its rows behind a run-time selection, a row that does not fit that copy gets a copy of its own, and the rows listed as equivalent are proved (see `dv/mutants/README.rst`). |
-| `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point, on a passing test without data or on an exclusion whose lines are hit or gone (see `doc/verification.rst`). |
-| `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue and its RAM, the template slots and the match store, and of the counters' wrap and read latency (see `doc/verification.rst`). |
-| `make synth` | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners, of the whole core and of each unit alone (not in CI). |
-| `make pnr` | The stock OpenROAD flow on each unit through its block in `syn/blocks/` (`UNIT=gq_fup` for one), checked by `syn/check_pnr.py` for routed nets, router DRC and setup and hold slack at WC and BC (not in CI). |
-| `make synth-gl` | The synthesized netlist in Icarus from unknown state, with one short test (not in CI). |
+The design has two builds, which differ only inside `gq_ram_1r1w`. By
+default every RAM is a flop array. With `GQ_RAM_MACROS` defined, as
+`syn/config.mk` does for synthesis and layout, every RAM over 4,096 bits with
+64 or 128 words is built from `fakeregfile` macros, and the smaller ones stay
+in flops. Lint and elab cover both builds. The simulations, the coverage, the
+proofs and the mutants use the flop-array build only.
+
+| Target | Build | What it does |
+| --- | --- | --- |
+| `make lint` | both | Verilator `-Wall` and slang on the design, with and without the checkers. The macro build adds the macro models of `syn/models/`. Waivers with reasons are in `rtl/lint/waivers.vlt`. |
+| `make test` | flop arrays | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. The C++ is compiled at `-O1` (`SIM_OPT`), and the register unit harness, whose tests run for seconds, without optimization (`SIM_UNOPTIMIZED`). Each harness compiles only the testbench files up to the last one it uses in `dv/tb/tb_order.f`. |
+| `make elab` | both | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. In the macro build the macros are black boxes, as in synthesis, and their models are read only for their ports. The check fails if no macro is left in that build. |
+| `make mutants` | flop arrays | Runs the planted test bugs of `dv/mutants/mutants.tsv`. Each harness is built once in a copy that holds all of its rows behind a run-time selection, a row that does not fit that copy gets a copy of its own, and the rows listed as equivalent are proved (see `dv/mutants/README.rst`). |
+| `make coverage` | flop arrays | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point, on a passing test without data or on an exclusion whose lines are hit or gone (see `doc/verification.rst`). |
+| `make formal` | flop arrays | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue and its RAM, the template slots and the match store, and of the counters' wrap and read latency (see `doc/verification.rst`). |
+| `make synth` | macros | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners, of the whole core and of each unit alone (not in CI). |
+| `make pnr` | macros | The stock OpenROAD flow on each unit through its block in `syn/blocks/` (`UNIT=gq_fup` for one), checked by `syn/check_pnr.py` for routed nets, router DRC and setup and hold slack at WC and BC (not in CI). |
+| `make synth-gl` | macros | The synthesized netlist in Icarus from unknown state, with one short test (not in CI). |
 
 ### Run time
 
@@ -371,6 +378,20 @@ is empty.
   the match store's at 4 entries. The event queue's proofs replace its RAM by a one-bit model,
   which a separate run proves on the flop array of `gq_ram_1r1w`, not on the
   macros. The M26 equivalence proof runs on the match block at 4 entries.
+- Builds: `make test`, `make coverage`, `make formal` and `make mutants`
+  run on the flop-array build only. In the macro build that is taped out,
+  the macro branch of `gq_ram_1r1w` (its tiles, the padding of the last tile
+  and the port wiring) is simulated only by `make synth-gl`, which runs one
+  short test on the netlist and is not in CI, and no proof covers it. A
+  simulation of that build would need harness builds of its own (the five
+  harness builds take 1,116 s of processor time in the two-core run), and
+  its macros would still be the models in `syn/models/`, because the
+  platform's Verilog models of the macros have other ports than their
+  liberty cells.
+- Elab: `read_slang` gives a variable that nothing drives its initial value
+  (X), so `make elab` finds an undriven net but not an undriven `logic`
+  variable. Verilator's `UNDRIVEN` warning in `make lint` finds those, in
+  both builds.
 - Both stream paths store `tkeep` as a last-byte index, so `rx_in` and
   `tx_in` must keep the `tkeep` rule of the specification (all ones except
   on the last beat, contiguous from bit 0 there). `gq_rx_chk` and `gq_tx_chk`
