@@ -45,6 +45,8 @@ module gq_tx
   logic                      parse_in_last;
   logic                      span_push;
   gq_tx_span_t               span;
+  logic                      port_push;
+  logic                      port_ptp;
 
   gq_tx_merge u_merge (
       .clk         (clk),
@@ -71,7 +73,9 @@ module gq_tx
       .parse_valid (parse_in_valid),
       .parse_last  (parse_in_last),
       .span_push   (span_push),
-      .span        (span)
+      .span        (span),
+      .port_push   (port_push),
+      .port_ptp    (port_ptp)
   );
 
   // Parser on the merged stream
@@ -158,16 +162,19 @@ module gq_tx
   logic                          desc_ready;
   gq_tx_desc_t                   desc_head;
   logic                          span_ready;
+  logic                          port_ready;
   logic                          ts_ready;
   logic                          note_ready;
   logic                          key_ready;
   logic                          fix_ready;
   logic                          span_full;
+  logic                          port_full;
   logic                          ts_full;
   logic                          note_full;
   logic                          key_full;
   logic                          fix_full;
   logic        [QUEUE_CNT_W-1:0] span_count;
+  logic        [QUEUE_CNT_W-1:0] port_count;
   logic        [QUEUE_CNT_W-1:0] ts_count;
   logic        [QUEUE_CNT_W-1:0] note_count;
   logic        [QUEUE_CNT_W-1:0] key_count;
@@ -186,6 +193,8 @@ module gq_tx
       .room         (room),
       .span_push    (span_push),
       .span         (span),
+      .port_push    (port_push),
+      .port_ptp     (port_ptp),
       .ts_push      (ts_push),
       .ts           (frame_info.ts),
       .note_push    (note_push),
@@ -211,16 +220,19 @@ module gq_tx
       .desc_ready   (desc_ready),
       .desc_head    (desc_head),
       .span_ready   (span_ready),
+      .port_ready   (port_ready),
       .ts_ready     (ts_ready),
       .note_ready   (note_ready),
       .key_ready    (key_ready),
       .fix_ready    (fix_ready),
       .span_full    (span_full),
+      .port_full    (port_full),
       .ts_full      (ts_full),
       .note_full    (note_full),
       .key_full     (key_full),
       .fix_full     (fix_full),
       .span_count   (span_count),
+      .port_count   (port_count),
       .ts_count     (ts_count),
       .note_count   (note_count),
       .key_count    (key_count),
@@ -257,7 +269,7 @@ module gq_tx
   // Status used only by the checker
   logic unused_status;
   assign unused_status = ^{time_in.freq, frame_full, frame_empty, operand_stale, hold_valid, hold_beat,
-      hold_move, desc_ready, desc_head, span_ready, ts_ready, note_ready, key_ready, fix_ready, span_full,
+      hold_move, desc_ready, desc_head, span_ready, port_ready, port_full, port_count, ts_ready, note_ready, key_ready, fix_ready, span_full,
       ts_full, note_full, key_full, fix_full, span_count, ts_count, note_count, key_count, fix_count,
       done_count, tpl_parse_valid};
 

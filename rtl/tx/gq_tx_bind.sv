@@ -76,5 +76,11 @@ bind gq_tx gq_tx_chk u_chk (
     .desc_ts_en     (desc_head.ts_en),
     .desc_csum_en   (desc_head.csum_en),
     .desc_off_idx   (desc_head.off_idx),
-    .span_ready     (span_ready)
+    .span_ready     (span_ready),
+    .port_push      (port_push),
+    .port_full      (port_full),
+    .port_ready     (port_ready),
+    .port_ptp       (u_pipe.port_head),
+    .port_count     (port_count),
+    .head_ptp       (u_pipe.note_head.cls.ptp)
 );

@@ -79,7 +79,13 @@ module gq_tx_chk
     input logic                     desc_ts_en,
     input logic                     desc_csum_en,
     input logic [    OFF_IDX_W-1:0] desc_off_idx,
-    input logic                     span_ready
+    input logic                     span_ready,
+    input logic                     port_push,
+    input logic                     port_full,
+    input logic                     port_ready,
+    input logic                     port_ptp,
+    input logic [  QUEUE_CNT_W-1:0] port_count,
+    input logic                     head_ptp
 );
 
   // First beat of the frame that the head descriptor changes
@@ -169,6 +175,8 @@ module gq_tx_chk
   assert property (@(posedge clk) disable iff (!rst_n) ts_push |-> !ts_full);
   a_span_queue :
   assert property (@(posedge clk) disable iff (!rst_n) span_push |-> !span_full);
+  a_port_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) port_push |-> !port_full);
   a_note_queue :
   assert property (@(posedge clk) disable iff (!rst_n) note_push |-> !note_full);
   a_key_queue :
@@ -209,6 +217,8 @@ module gq_tx_chk
   a_wide_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       fix_count <= key_count && key_count <= ts_count && ts_count <= frames_q);
+  a_port_order :
+  assert property (@(posedge clk) disable iff (!rst_n) port_count <= span_count);
   a_span_follows :
   assert property (@(posedge clk) disable iff (!rst_n) frames_q <= span_count + 1'b1);
 
@@ -289,6 +299,11 @@ module gq_tx_chk
   // the descriptor, and no rewrite lands in a beat that already left
   a_span_known :
   assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> span_ready);
+  a_port_known :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_move && hold_last |-> port_ready);
+  a_port_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_move && hold_last && head_wide |-> port_ptp == head_ptp);
   a_last_waits :
   assert property (@(posedge clk) disable iff (!rst_n) hold_move && hold_last |-> desc_ready);
   a_no_late_patch :

@@ -28,7 +28,9 @@ module gq_tx_merge
     output logic                        parse_valid,
     output logic                        parse_last,
     output logic                        span_push,
-    output gq_tx_span_t                 span
+    output gq_tx_span_t                 span,
+    output logic                        port_push,
+    output logic                        port_ptp
 );
 
   localparam logic [7:0] IP_PROTO_UDP = 8'd17;
@@ -36,6 +38,8 @@ module gq_tx_merge
   localparam int unsigned HDR_FIRST = 12;
   localparam int unsigned HDR_BYTES = 20;
   localparam int unsigned REACH_W = OFF_IDX_W + 3;
+  localparam int unsigned WORDS = DATA_W / 32;
+  localparam int unsigned WORD_W = $clog2(WORDS);
 
   function automatic logic [7:0] hdr_byte(input logic [8*HDR_BYTES-1:0] hdr,
                                           input int unsigned index);
@@ -234,6 +238,71 @@ module gq_tx_merge
   end
 
   assign span_push = hdr_fresh_q && hdr_pipe_q;
+
+  // Compare the first halfword of every 32-bit word of each beat with the PTP
+  // ports, and register only the results. A port counts only when the beat
+  // holds both of its bytes.
+  logic [WORDS-1:0] port_hit;
+  logic [WORDS-1:0] port_hit_q;
+  logic             port_beat_q;
+  logic             port_last_q;
+  logic [IDX_W-1:0] port_idx_q;
+
+  always_comb begin
+    for (int unsigned w = 0; w < WORDS; w++) begin
+      logic [15:0] dport;
+      dport = {acc_beat.data[32*w+:8], acc_beat.data[32*w+8+:8]};
+      port_hit[w] = ((dport == UDP_PTP_EVENT) || (dport == UDP_PTP_GENERAL))
+          && (!acc_beat.last || acc_beat.last_byte > BYTE_W'(4 * w));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) port_beat_q <= 1'b0;
+    else port_beat_q <= acc_valid && !acc_tmpl;
+  end
+
+  always_ff @(posedge clk) begin
+    port_hit_q  <= port_hit;
+    port_last_q <= acc_beat.last;
+    port_idx_q  <= acc_beat.idx;
+  end
+
+  // Settle once per frame whether it is PTP. The UDP destination port sits in
+  // the word ahead of the checksum, so it arrives no later than the first beat
+  // that can be held, and a frame that ends before it is not PTP.
+  logic                 dec_udp;
+  logic [OFF_IDX_W-1:0] port_word;
+  logic                 udp_q;
+  logic [    IDX_W-1:0] port_at_q;
+  logic [   WORD_W-1:0] port_sel_q;
+
+  assign dec_udp   = dec_ip4 || dec_ip6;
+  assign port_word = off_idx - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (hdr_fresh_q) begin
+      udp_q      <= dec_udp;
+      port_at_q  <= IDX_W'(port_word[OFF_IDX_W-1:WORD_W]);
+      port_sel_q <= port_word[WORD_W-1:0];
+    end
+  end
+
+  always_comb begin
+    port_push = 1'b0;
+    port_ptp  = 1'b0;
+    if (port_beat_q) begin
+      if (hdr_fresh_q) begin
+        port_push = !dec_udp || port_last_q;
+        port_ptp  = dec_l2;
+      end else if (udp_q && port_idx_q == port_at_q) begin
+        port_push = 1'b1;
+        port_ptp  = port_hit_q[port_sel_q];
+      end else if (udp_q && port_last_q && port_idx_q < port_at_q) begin
+        port_push = 1'b1;
+      end
+    end
+  end
 
   // The engine delta is a sign-extended 17-bit value
   logic unused_bits;

@@ -11,6 +11,8 @@ module gq_tx_pipe
     output logic                            room,
     input  logic                            span_push,
     input  gq_tx_span_t                     span,
+    input  logic                            port_push,
+    input  logic                            port_ptp,
     input  logic                            ts_push,
     input  gq_ptp_ts_t                      ts,
     input  logic                            note_push,
@@ -36,16 +38,19 @@ module gq_tx_pipe
     output logic                            desc_ready,
     output gq_tx_desc_t                     desc_head,
     output logic                            span_ready,
+    output logic                            port_ready,
     output logic                            ts_ready,
     output logic                            note_ready,
     output logic                            key_ready,
     output logic                            fix_ready,
     output logic                            span_full,
+    output logic                            port_full,
     output logic                            ts_full,
     output logic                            note_full,
     output logic                            key_full,
     output logic                            fix_full,
     output logic        [  QUEUE_CNT_W-1:0] span_count,
+    output logic        [  QUEUE_CNT_W-1:0] port_count,
     output logic        [  QUEUE_CNT_W-1:0] ts_count,
     output logic        [  QUEUE_CNT_W-1:0] note_count,
     output logic        [  QUEUE_CNT_W-1:0] key_count,
@@ -115,6 +120,7 @@ module gq_tx_pipe
   logic        [ WIDE_CNT_W-1:0] key_total;
   logic        [ WIDE_CNT_W-1:0] fix_total;
   gq_tx_span_t                   span_head;
+  logic                          port_head;
   gq_tx_note_t                   note_head;
   gq_tx_key_t                    key_head;
   gq_tx_fix_t                    fix_head;
@@ -135,6 +141,21 @@ module gq_tx_pipe
       .head      (span_head_bits),
       .full      (span_full),
       .count     (span_count)
+  );
+
+  gq_tx_hfifo #(
+      .WIDTH(1),
+      .DEPTH(DESC_Q_DEPTH - 1)
+  ) u_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (port_push),
+      .push_data (port_ptp),
+      .pop       (frame_moved),
+      .head_valid(port_ready),
+      .head      (port_head),
+      .full      (port_full),
+      .count     (port_count)
   );
 
   gq_tx_hfifo #(
@@ -237,10 +258,11 @@ module gq_tx_pipe
 
   assign young_count = HELD_W'($countones(young_q));
 
-  // A beat ahead of the first changed beat leaves without waiting for the parse.
-  // The last beat always waits, because the frame events need the parse result.
-  assign may_leave = desc_ready
-      || (span_ready && !hold_beat.last && (!span_head.may || hold_beat.idx < span_head.first));
+  // A beat ahead of the first changed beat, or of a frame that is known not to
+  // be PTP, leaves without waiting for the parse. The last beat always waits,
+  // because the frame events need the parse result.
+  assign may_leave = desc_ready || (span_ready && !hold_beat.last
+      && (!span_head.may || hold_beat.idx < span_head.first || (port_ready && !port_head)));
   assign out_free = !out_valid_q || tx_out_tready;
   assign move = hold_valid && out_free && may_leave;
   assign hold_move = move;
