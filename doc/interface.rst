@@ -63,10 +63,12 @@ Formats
    * - Time of day
      - 48-bit seconds, 30-bit nanoseconds in [0, 10^9), 40-bit fraction of a
        nanosecond (units of 2^-40 ns). The upper 32 fraction bits are
-       visible, the lower 8 are guard bits. Type ``gq_tod_t``, 118 bits.
+       visible, the lower 8 are guard bits. Fields from the MSB: seconds,
+       nanoseconds, fraction. Type ``gq_tod_t``, 118 bits.
    * - Captured timestamp
-     - 48-bit seconds, 30-bit nanoseconds, 32-bit fraction (2^-32 ns). Type
-       ``gq_ts_t``, 110 bits.
+     - 48-bit seconds, 30-bit nanoseconds, 32-bit fraction (2^-32 ns). Fields
+       from the MSB: seconds, nanoseconds, fraction. Type ``gq_ts_t``, 110
+       bits.
    * - PTP wire timestamp
      - 48-bit seconds, 32-bit nanoseconds, as in the message body.
    * - Increment word
@@ -264,8 +266,8 @@ Bus word
 The master time carried by consecutive valid words of one driver obeys
 ``tod(n) = tod(n-1) + incr(n)``, except at a word with a new epoch (a step or
 a set-time). Every word with a new epoch has ``load`` set. The driver also sets
-``load`` on its first word after it starts to drive, and on the word sent
-``LOAD_PERIOD`` words after its previous load of any kind. ``LOAD_PERIOD`` is
+``load`` on its first word after it starts to drive, and on the first word
+that is ``LOAD_PERIOD`` or more words after its previous load of any kind. ``LOAD_PERIOD`` is
 read 8 cycles before each word is sent. A driver sends ``incr`` equal to
 ``freq`` except in the words of a slew.
 
@@ -311,8 +313,8 @@ phase), and the instance acts as follows:
   old driver to stop. Let s be the first cycle after d in which ``tbus_in``
   was invalid in each of the cycles s - 6 to s - 2. These are ``L`` + 1
   cycles, so that the last word of the old driver has reached ``tod_*`` by
-  cycle s. In cycle s the instance seeds its master counter with ``tod_*`` of
-  cycle s and advances it at 2F for 17 cycles, which makes up for its own
+  cycle s. In cycle s the instance seeds its master counter with its local
+  time of cycle s, guard bits included, and advances it at 2F for 17 cycles, which makes up for its own
   pipeline, the chip flops and ``D_TOD``. It sends its first word in cycle
   s + 26, with ``load`` set, ``incr`` = ``freq`` = F and the epoch of
   ``tod_epoch`` in cycle s. Every receiver flywheels at F through the gap, so
@@ -320,8 +322,9 @@ phase), and the instance acts as follows:
   flywheeling, and time is continuous. For example, when the handover is
   pending and the last word of the old driver is on ``tbus_in`` in cycle
   k - 1, the first word of the new driver is on ``tbus_out`` in cycle k + 32.
-  A valid word on ``tbus_in`` during the 17 catch-up cycles sends the
-  instance back to waiting.
+  A valid word on ``tbus_in`` in cycle t, for t from s to s + 16, sends the
+  instance back to waiting, and the next s is the first cycle from t + 2 on
+  that meets the rule above.
 * No valid time. If ``tod_valid`` is low in cycle d, the instance pulses
   ``STATUS.handover_err`` and does not drive, until a set-time or until
   ``drive_en`` is cleared and set again.
@@ -393,6 +396,9 @@ cycle a + 1 if ``tod_valid`` is high in that cycle, and otherwise the
        to F. An increment command that reaches the counter before cycle s is
        overwritten. One that reaches it in cycle s or later acts on its word
        n, but never on the first word sent, which always has ``freq`` = F.
+       An increment command reaches the counter in the cycle after the
+       access phase of its ``TIME_CMD`` write, or in the cycle in which the
+       servo issues it.
 
 ``SET_NS`` and ``STEP_NS`` must be below 10^9, and the slew step must be
 smaller than half the frequency word, so that time never runs backward.
@@ -460,7 +466,8 @@ in which ``tod_valid`` is high in c and c - 1 and the seconds of
 ``PPS_OFFSET`` is signed nanoseconds, with magnitude below 10^9, and the value
 applied to ``tod(c)`` is the one of cycle c - 4. ``PPS_WIDTH`` is read in
 cycle c. A new second during a pulse restarts its width. ``PPS_WIDTH`` = 0
-disables the output.
+disables the output. A write to ``PPS_WIDTH``, also of 0, does not change a
+pulse that has started.
 
 ``pps_in`` is synchronized by ``PPS_SYNC_STAGES`` = 2 flops. Let c be a cycle
 in which ``pps_in`` is high at the clock edge that ends c and was low at the
@@ -468,7 +475,10 @@ edge that ends c - 1. The event reports the local time ``tod_*`` of cycle c
 (fraction truncated to 32 bits) with its epoch and valid bit, in an
 ``EV_PPS_IN`` record, the ``PPS_*`` capture registers and ``CNT_PPS_IN``. The
 time counter issues the record in cycle c + ``PPS_SYNC_STAGES`` + 1. Every
-other field of the record is zero.
+other field of the record is zero. While ``rst_n`` is low, ``pps_in`` counts
+as low, so a ``pps_in`` that is high at the end of the first cycle after reset
+gives an event for that cycle, with the reset state of ``tod_*``
+(``ts_valid`` clear).
 
 Timestamp capture
 -----------------
@@ -663,9 +673,12 @@ with IHL 15 and two tags.
 A frame with a gap can be held at the output until its rewrite is final,
 while its later beats keep entering. A hold starts at the beat that holds the
 first field that the rewrite can change, which is the UDP checksum, or the
-correctionField on L2. Only frames whose EtherType after the tags is PTP,
-IPv4 with protocol UDP (not a fragment) or IPv6 with next header UDP can be
-held. Every other frame keeps the fixed latency with gaps as well.
+correctionField on L2. The held beats then leave back to back and end with
+the beat that holds the 54th byte of the PTP message (the end of
+requestingPortIdentity), or with the last beat of a shorter frame, and that
+beat keeps the fixed latency ``D_TX`` while ``tx_out_tready`` is high. Only
+PTP frames (see `Parser`_) can be held. Every other frame keeps the fixed
+latency with gaps as well.
 
 The output never reorders frames and never changes bytes outside the fields
 below. ``tx_in_tready`` falls only when the pipe and the skid beat are full
@@ -686,7 +699,11 @@ Three rewrites exist:
      - receiveTimestamp = {t4.sec, t4.ns}. correctionField = sat(base -
        t4.frac[31:16]).
    * - Delay_Req from ``tx_in``
-     - correctionField = sat(base - delayAsymmetry), when not malformed.
+     - correctionField = sat(base - delayAsymmetry), when not malformed. A
+       Delay_Req uses ``DELAY_ASYM_HI`` and ``DELAY_ASYM_LO`` as they are in
+       cycle N + 2, where N is the cycle in which its beat that holds the
+       54th byte of the PTP message, or its last beat if the frame is
+       shorter, is accepted on ``tx_in``.
 
 ``base`` is the frame's own correctionField. ``sat`` computes the exact sum
 and clamps it to [-2^63, 2^63 - 1]. A filled frame is rewritten only when it
@@ -1009,8 +1026,9 @@ free and no job is queued.
 Templates
 ~~~~~~~~~
 
-Template beats arrive from the egress path one per cycle, back to back, and
-are never stalled. At the first beat of a template the engine takes the
+Template beats reach the engine ``PARSE_LAT`` cycles after they are accepted
+on ``tx_in``, with the gaps of ``tx_in``, and are never stalled. At the first
+beat of a template the engine takes the
 lowest-numbered slot that is free at the start of that cycle, so a slot freed
 in the same cycle is not yet chosen. Beats 0 to 7 are written to the slot.
 
@@ -1042,12 +1060,14 @@ results. The template request is issued when all of these hold:
    * - all other fields
      - zero
 
-Otherwise the template is dropped. Its slot, if it had one, is free again in
-the next cycle, and an ``EV_TEMPLATE_DROP`` record is sent together with a
+Otherwise the template is dropped. Its slot, if it had one, can be taken by a
+template whose first beat comes in the cycle after the dropped template's
+last beat, and an ``EV_TEMPLATE_DROP`` record is sent together with a
 ``CNT_TEMPLATE_DROP`` increment. The record holds ``slot`` (zero when no slot
 was free), ``msg_type``, ``domain``, ``seq_id`` and ``port_id``
-(requestingPortIdentity for a Delay_Resp, sourcePortIdentity otherwise). Its
-other fields are zero. Because an aborted template never reaches the store,
+(requestingPortIdentity for a Delay_Resp, sourcePortIdentity otherwise). For
+a template that is not PTP, ``domain``, ``seq_id`` and ``port_id`` are free.
+Its other fields are zero. Because an aborted template never reaches the store,
 a resent copy of it can still match.
 
 Jobs and filled frames
@@ -1951,9 +1971,9 @@ A record is dropped in two cases:
 
 * It is presented while its source's buffer holds 4 records at the start of
   the cycle.
-* It moves in a cycle in which the queue is full (``EVQ_STATUS`` reads 64)
-  and no pop acts. A pop in the same cycle makes room, and the record is
-  kept.
+* It moves in a cycle in which ``EVQ_STATUS`` reads 64 and which is the
+  access phase of no pop. A pop with its access phase in that cycle makes
+  room, and the record is kept.
 
 Every dropped record increments ``CNT_EVQ_DROP`` once and sets
 ``STATUS.evq_overflow``. A source alone that presents a record in every cycle
@@ -1965,9 +1985,10 @@ presented, the records presented equal the records popped plus
 
 Records from one source keep their order. Records from different sources
 are ordered by the cycle in which they move. A write to ``EVQ_POP`` removes
-the head record, and the next access already reads the new head. A pop of
-an empty queue is ignored. A pop and a record moving in one cycle both take
-effect.
+the head record, and the next access already reads the new head. A pop acts
+on the queue as a read in its access phase shows it, at the same clock edge
+as a record that moves in that cycle. A pop whose access phase reads
+``EVQ_STATUS`` as 0 is ignored, also when a record moves in that cycle.
 
 Where requests meet
 -------------------
