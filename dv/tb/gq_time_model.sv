@@ -264,6 +264,11 @@ package gq_time_model;
       regs[addr] = info;
     endfunction
 
+    // Bits msb down to lsb of a register
+    static function logic [31:0] field(int msb, int lsb);
+      return 32'(((64'd1 << (msb - lsb + 1)) - 1) << lsb);
+    endfunction
+
     static function void build();
       string counters[$];
       if (built) return;
@@ -316,8 +321,14 @@ package gq_time_model;
       for (int i = 0; i < 8; i++) add('h100 + 4 * i, $sformatf("EVQ_DATA%0d", i), ACC_RO, 0, '1);
       add('h120, "EVQ_STATUS", ACC_RO, 0, 32'h7F);
       add('h124, "EVQ_POP", ACC_WO, 0, '1);
-      for (int i = 0; i < 8; i++)
-      add('h180 + 4 * i, $sformatf("SERVO_PARAM%0d", i), ACC_RW, 0, '1, 1'b0);
+      add('h180, "SERVO_PARAM0", ACC_RW, 256, '1);
+      add('h184, "SERVO_PARAM1", ACC_RW, 16_384, '1);
+      add('h188, "SERVO_PARAM2", ACC_RW, 16_777_216, '1);
+      add('h18C, "SERVO_PARAM3", ACC_RW, 256, field(15, 0));
+      add('h190, "SERVO_PARAM4", ACC_RW, 1000, field(29, 0));
+      add('h194, "SERVO_PARAM5", ACC_RW, 32'h0804, field(4, 0) | field(15, 8));
+      add('h198, "SERVO_PARAM6", ACC_RW, 256, '1);
+      add('h19C, "SERVO_PARAM7", ACC_RW, 32'h4000_0000, field(30, 0));
       for (int i = 0; i < 16; i++)
       add('h1C0 + 4 * i, $sformatf("SERVO_STATE%0d", i), ACC_RO, 0, '1);
       for (int i = 0; i < 41; i++) add('h200 + 4 * i, $sformatf("COUNTER%0d", i), ACC_RO, 0, '1);
