@@ -161,9 +161,10 @@ checks. *Not checked* marks an item that no test checks.
        first output frame marked bad
      - ``frm_reset_rx``, ``frm_reset_tx``, ``frm_reset_state``, and the
        first frames of every frame test
-   * - Register reset values, access types, ``pslverr``, ``pstrb``,
-       ``prdata`` outside an access
-     - ``reg_reset``, ``reg_bad_addr``, ``reg_sticky``, every time test
+   * - Register reset values, access types, bits outside the listed fields,
+       ``pslverr``, ``pstrb``, ``prdata`` outside an access
+     - ``reg_reset``, ``reg_fields``, ``reg_bad_addr``, ``reg_sticky``,
+       every time test
    * - Local counter: load, increment, flywheel at F, ``D_TOD``, reset state
      - every ``tod_*`` and ``sys_*`` test, ``tod_flywheel``,
        ``sys_slew_loss``
@@ -309,8 +310,8 @@ checks. *Not checked* marks an item that no test checks.
        servo
      - ``lock_queue_drop``, ``lock_step_timeout``, ``lock_inactive``
    * - Servo parameters other than ``STEP_THRESHOLD``
-     - ``lock_params``, ``lock_reject_limit`` (reset values in
-       ``reg_reset``)
+     - ``lock_params``, ``lock_reject_limit`` (reset values and fields in
+       ``reg_reset`` and ``reg_fields``)
    * - Servo within 0.1 ns and 0.01 ppb of the float model over 4,096
        updates
      - unit only (``servo_*``); ``lock_*`` compare 192 updates. At the
@@ -346,6 +347,21 @@ checks. *Not checked* marks an item that no test checks.
        (the cycle itself)
    * - Frames of one beat, below the Ethernet minimum, on both paths
      - ``frm_one_beat``
+
+``reg_fields`` reads the reset value of each of the 40 read-write
+registers. It then writes each of them with all ones and reads it back, and
+does the same with all zeros. Every value read must equal the value written
+under the fields of the register table (0x0000FF1F for ``SERVO_PARAM5`` after
+all ones, for example), right after its write and again once every register
+has been written. ``CTRL`` is set after every other register and cleared
+before them. No set-time is issued, so the local time stays invalid and no
+command, load or pulse uses the values, and the set ``drive_en`` only raises
+``handover_err``. The test writes back the reset values at the end. It leaves
+out ``STATUS``, ``TIME_CMD``, ``EVQ_POP`` and the read-only registers, because
+a write to them clears bits, issues a command or is ignored, and it prints
+their names. The expected values come from the register map of the time
+model, which ``reg_reset``, ``reg_bad_addr`` and the APB monitor of every time
+test also use.
 
 ``frm_reset_state`` resets the instance in mid-traffic while the store holds
 26 entries, 8 template slots are taken and the event queue holds 6 records.

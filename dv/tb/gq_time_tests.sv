@@ -8,6 +8,9 @@ package gq_time_tests;
 
   localparam int unsigned NS_PER_S = 1_000_000_000;
 
+  // Read-write registers in the register table
+  localparam int unsigned RW_REGISTERS = 40;
+
   // Random values of the time formats
   class gq_time_rand;
     // Draw through a variable; $urandom inside wider expressions misbehaves in this simulator
@@ -1463,6 +1466,82 @@ package gq_time_tests;
     tb.wait_cycles(100);
   endtask
 
+  // Read each register of the list under its fields, after writing the value when asked
+  task automatic check_fields(gq_time_bench tb, int unsigned order[$], logic [31:0] value,
+                              bit write, string what);
+    logic [31:0] v;
+    foreach (order[k]) begin
+      gq_reg_info_t r = gq_reg_map::regs[order[k]];
+      if (write) tb.wr(0, order[k], value);
+      tb.rd(0, order[k], v);
+      gq_report::check(
+          v === (value & r.mask), $sformatf(
+          "%s (0x%03x) %s: read %08x, expected %08x", r.name, order[k], what, v, value & r.mask));
+    end
+  endtask
+
+  // Reset value and fields of every read-write register, with all ones and all zeros
+  task automatic t_reg_fields(gq_time_bench tb);
+    int unsigned config_regs[$];
+    int unsigned ones_order[$];
+    int unsigned zeros_order[$];
+    string read_only;
+    logic [31:0] v;
+    gq_reg_map::build();
+
+    // Collect the read-write registers and name the others
+    foreach (gq_reg_map::regs[a]) begin
+      gq_reg_info_t r = gq_reg_map::regs[a];
+      case (r.access)
+        ACC_RW:  if (a != A_CTRL) config_regs.push_back(a);
+        ACC_W1C: gq_report::info({"leaves out ", r.name, ", whose bits clear on a write of one"});
+        ACC_WO:  gq_report::info({"leaves out ", r.name, ", whose writes are commands"});
+        default: read_only = {read_only, " ", r.name};
+      endcase
+    end
+    gq_report::info({"leaves out the read-only registers, which ignore writes:", read_only});
+    gq_report::check(
+        config_regs.size() + 1 == RW_REGISTERS, $sformatf(
+        "%0d read-write registers in the map, expected %0d", config_regs.size() + 1, RW_REGISTERS));
+
+    // Set CTRL last and clear it first, so that drive and servo are enabled only over a full
+    // configuration. The local time stays invalid, so no command, load or pulse uses the values.
+    ones_order = config_regs;
+    ones_order.push_back(A_CTRL);
+    zeros_order = config_regs;
+    zeros_order.push_front(A_CTRL);
+
+    gq_report::info($sformatf("reset values of %0d read-write registers", zeros_order.size()));
+    foreach (zeros_order[k]) begin
+      gq_reg_info_t r = gq_reg_map::regs[zeros_order[k]];
+      tb.rd(0, zeros_order[k], v);
+      gq_report::check(r.reset_known, $sformatf("%s has no reset value in the map", r.name));
+      gq_report::check(
+          v === r.reset, $sformatf(
+          "%s (0x%03x) resets to %08x, expected %08x", r.name, zeros_order[k], v, r.reset));
+    end
+
+    gq_report::info("all ones");
+    check_fields(tb, ones_order, '1, 1'b1, "after writing ones");
+    check_fields(tb, ones_order, '1, 1'b0, "after the ones pass");
+    tb.expect_status_bit(0, ST_HANDOVER_ERR, 1'b1, "drive_en without valid time");
+    tb.expect_reg(0, A_TIME_STATE, 0, '1, "no time and no drive after the ones");
+
+    gq_report::info("all zeros");
+    check_fields(tb, zeros_order, '0, 1'b1, "after writing zeros");
+    check_fields(tb, zeros_order, '0, 1'b0, "after the zeros pass");
+
+    gq_report::info("reset values written back");
+    foreach (zeros_order[k]) begin
+      gq_reg_info_t r = gq_reg_map::regs[zeros_order[k]];
+      tb.wr(0, zeros_order[k], r.reset);
+      tb.expect_reg(0, zeros_order[k], r.reset, '1, {r.name, " written back"});
+    end
+    tb.wr(0, A_STATUS, '1);
+    tb.expect_reg(0, A_STATUS, 0, '1, "STATUS cleared");
+    tb.expect_reg(0, A_TIME_STATE, 0, '1, "no time and no drive at the end");
+  endtask
+
   // Wait until the local time lies within a few nanoseconds before a second of tod - offset
   task automatic wait_before_crossing(gq_time_bench tb, int signed offset, int unsigned lead_ns);
     gq_time_port   p;
@@ -2481,6 +2560,7 @@ package gq_time_tests;
       "reg_sticky": t_reg_sticky(tb);
       "reg_reset_access": t_reg_reset_access(tb);
       "reg_reset_mid_access": t_reg_reset_mid_access(tb);
+      "reg_fields": t_reg_fields(tb);
       default: gq_report::error({"unknown test ", test});
     endcase
     tb.finish();
