@@ -494,6 +494,7 @@ specification when a software command acts on the same word.
        Delay exchange and a Sync in each, and then a role change in the middle
        of an anchoring sample. No command, count or readback may appear, and
        the servo starts again from its reset state.
+
 ``frm_evq_order`` and ``frm_evq_full`` check the event queue cycle by cycle
 at the top level. The three sources that can be steered from the ports
 present their records in cycles that the specification fixes: the time
