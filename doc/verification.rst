@@ -225,7 +225,8 @@ checks. *Not checked* marks an item that no test checks.
      - every frame test, ``frm_template_order``
    * - Rewrite latency ``D_TX``, hold of gapped frames, no hold otherwise,
        ``tx_in_tready`` rule
-     - every frame test, ``frm_tx_gaps``, ``frm_tx_hold``
+     - every frame test, ``frm_tx_gaps``, ``frm_tx_hold``,
+       ``frm_nonptp_gaps``
    * - Follow_Up, Delay_Resp and Delay_Req rewrites, saturation, checksum
        update, zero checksums
      - ``frm_correction``, ``frm_csum``, ``frm_model``, ``frm_stacks``, and
@@ -233,7 +234,8 @@ checks. *Not checked* marks an item that no test checks.
    * - Abort flag end to end, MAC error frames
      - ``frm_errors``, ``frm_random_*``
    * - Non-PTP frames unchanged at constant latency (invariant)
-     - ``frm_nonptp``, ``frm_tx_hold``, every frame test
+     - ``frm_nonptp``, ``frm_tx_hold``, ``frm_nonptp_gaps``, every frame
+       test
    * - Egress capture: Sync insert, transmit-timestamp event, Delay_Req
        insert, ``ts_req``
      - ``frm_master_basic``, ``frm_slave_basic``, ``frm_ts_req``,
@@ -413,6 +415,31 @@ L2, IPv4 and IPv6 headers and another EtherType on both paths, spaced as the
 MAC spaces them, between normal frames and then in a random mix. The model
 counts a tag once its TPID is held, as the parser rules of the specification
 say.
+
+Every frame test checks that each ``tx_in`` frame that is not PTP, with or
+without gaps, and each PTP frame without gaps leaves ``tx_out`` exactly
+``D_TX`` cycles after it was accepted, beat by beat, while ``tx_out_tready``
+is high and no gapped PTP frame is ahead of it in the pipe.
+``frm_nonptp_gaps`` puts this rule to the frames that a rewrite pipe could
+mistake for PTP. It sends UDP frames to ports other than 319 and 320 on every
+UDP header stack of the parser (IPv4 with IHL 5 to 15 and IPv6, with zero, one
+or two tags of either TPID), of 60 to 1,500 bytes, each with a gap of 1 to 40
+cycles in front of the beat that holds the destination port, an earlier beat,
+the beat that holds the UDP checksum, the beat after it or a later one. Each
+frame goes out again as TCP, half of the time to port 319 or 320, and again
+with another EtherType. Among them go UDP frames that end before or inside
+their destination port, which is 319 in most of them, and gapped PTP frames
+over L2, IPv4 and IPv6. Every beat of a frame that is not PTP must leave
+exactly ``D_TX`` cycles after it was accepted, with its data, ``tkeep``,
+``tlast`` and ``tuser`` unchanged. A PTP frame must match the port model, and
+each of its beats must leave after ``D_TX`` cycles or, from the beat of its
+first changed field up to the beat of the 54th byte of its message, back to
+back with that beat, which keeps ``D_TX``. The test prints the frames, beats
+and gap places of every stack, and it fails when a stack and gap place, a cut
+frame of a stack, an EtherType, a gap length, a frame length, a TPID in either
+tag position or a gap inside the hold of each PTP encapsulation was never
+drawn.
+
 Every lock test also compares ``SERVO_STATE6`` to 13 with the float model and
 all sixteen readback registers with the exact integer model
 (``gq_servo_xmodel``), which follows the arithmetic of the specification bit
@@ -735,6 +762,14 @@ one of them. The same build passed all three tests with none selected.
        its search at the last requester, or puts the outcome 8 cycles after
        the issue
      - fails with 149, 148 and 127 errors
+   * - ``frm_nonptp_gaps``
+     - a copy of ``rtl/tx`` that holds every gapped UDP frame, whatever its
+       destination port, as it holds PTP frames
+     - fails with 113 of 18,723 beats of frames that are not PTP off
+       ``D_TX``, in 98 UDP frames spread over all 36 UDP stacks, and no
+       TCP, other EtherType or cut frame late. On this version none of
+       those beats is off ``D_TX``, and the test fails only on the PTP
+       hold (see the known issues in the README)
 
 Coverage
 --------

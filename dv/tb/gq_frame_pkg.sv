@@ -212,34 +212,10 @@ package gq_frame_pkg;
     return p;
   endfunction
 
-  // Only these header stacks may be held in the rewrite pipe; a frame too short to tell counts
-  // as one that may be held
+  // Only PTP frames can be held in the rewrite pipe
   function automatic bit may_hold(const ref gq_bytes_t b);
-    int n = b.size();
-    int off = 12;
-    int tags = 0;
-    logic [15:0] etype;
-    logic [15:0] frag;
-    if (n < off + 2) return 1;
-    etype = get_field(b, off, 2);
-    while (tags < 2 && (etype == ETH_VLAN_C || etype == ETH_VLAN_S)) begin
-      if (n < off + 6) return 1;
-      off += 4;
-      tags++;
-      etype = get_field(b, off, 2);
-    end
-    off += 2;
-    if (etype == ETH_PTP) return 1;
-    if (etype == ETH_IPV4) begin
-      if (n < off + 10) return 1;
-      frag = get_field(b, off + 6, 2);
-      return b[off+9] == 8'd17 && !frag[13] && frag[12:0] == 0;
-    end
-    if (etype == ETH_IPV6) begin
-      if (n < off + 7) return 1;
-      return b[off+6] == 8'd17;
-    end
-    return 0;
+    gq_pm_t p = parse_frame(b);
+    return p.ptp;
   endfunction
 
   function automatic gq_class_t class_of(input gq_pm_t p);

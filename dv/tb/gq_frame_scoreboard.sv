@@ -20,6 +20,17 @@ package gq_frame_env_pkg;
     longint                last_cycle;
   endclass
 
+  // A tx_in frame as it left tx_out: beats, cycles and sideband
+  class gq_tx_seen;
+    gq_tx_exp               x;
+    gq_bytes_t              data;
+    longint                 cycles   [$];
+    logic      [KEEP_W-1:0] keep     [$];
+    bit                     err;
+    bit                     user_ok;
+    bit                     ready_ok;
+  endclass
+
   class gq_frame_env;
     virtual gq_apb_vif apb_vif;
     virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in;
@@ -72,6 +83,7 @@ package gq_frame_env_pkg;
     bit txo_active = 0;
     gq_bytes_t txo_data;
     longint txo_cycles[$];
+    logic [KEEP_W-1:0] txo_keep[$];
     gq_tod_sample_t txo_tod;
     logic [1:0] txo_lane;
     logic [15:0] txo_pcs;
@@ -119,6 +131,10 @@ package gq_frame_env_pkg;
     int unsigned tx_gapped_latency_checked = 0;
     int unsigned job_order_checked = 0;
     int unsigned rx_beats_checked = 0;
+
+    // tx_in frames as they left, kept while a test asks for them
+    bit keep_tx_seen = 0;
+    gq_tx_seen tx_seen[$];
 
     function new(string test_name, virtual gq_apb_vif apb_vif,
                  virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
@@ -208,6 +224,7 @@ package gq_frame_env_pkg;
       txo_active = 0;
       txo_data.delete();
       txo_cycles.delete();
+      txo_keep.delete();
       gapped_first.delete();
       gapped_last.delete();
       ev_seen.delete();
@@ -434,6 +451,7 @@ package gq_frame_env_pkg;
         txo_active = 1;
         txo_data.delete();
         txo_cycles.delete();
+        txo_keep.delete();
         txo_tod = tod;
         txo_lane = lane_cur;
         txo_pcs = pcs_cur;
@@ -444,6 +462,7 @@ package gq_frame_env_pkg;
                        "tx_out tkeep legal at cycle %0d", cycle));
       append_beat(txo_data, tx_out.cb.tdata, tx_out.cb.tkeep);
       txo_cycles.push_back(cycle);
+      txo_keep.push_back(tx_out.cb.tkeep);
       if (last) begin
         txo_active = 0;
         txo_ends++;
@@ -481,6 +500,7 @@ package gq_frame_env_pkg;
                        "tx_out %s error flag %0d, want %0d", x.name, err_seen, x.err | first));
       if (x.injected) inj_frames_out++;
       else check_tx_latency(x);
+      if (keep_tx_seen && !x.injected) keep_seen(x, err_seen);
       write_pcap(x);
       begin
         gq_tx_action a = new();
@@ -492,6 +512,22 @@ package gq_frame_env_pkg;
         a.last_cycle = cycle;
         tx_actions.push_back(a);
       end
+    endfunction
+
+    // Keep the frame as it left, with tx_out_tready over the whole of its passage
+    function void keep_seen(gq_tx_exp x, bit err_seen);
+      gq_tx_seen seen = new();
+      seen.x = x;
+      seen.data = txo_data;
+      seen.cycles = txo_cycles;
+      seen.keep = txo_keep;
+      seen.err = err_seen;
+      seen.user_ok = txo_user_ok;
+      seen.ready_ok = x.in_cycle.size() > 0 && cycle - x.in_cycle[0] < HIST;
+      if (seen.ready_ok)
+        for (longint c = x.in_cycle[0]; c <= cycle; c++)
+        if (!txo_ready_hist[c%HIST]) seen.ready_ok = 0;
+      tx_seen.push_back(seen);
     endfunction
 
     // Egress outcomes act with the role and enables of CAPTURE_LAT cycles after the last beat

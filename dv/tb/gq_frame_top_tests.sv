@@ -12,7 +12,7 @@ package gq_frame_top_tests;
   function automatic bit has(string test);
     return test inside {"frm_capture_read", "frm_capture_read_rx", "frm_role_read_rx",
                         "frm_role_inflight", "frm_age_flush_timing", "frm_age_role_window",
-                        "frm_slot_race", "frm_one_beat"};
+                        "frm_slot_race", "frm_one_beat", "frm_nonptp_gaps"};
   endfunction
 
   function automatic logic [31:0] ctrl_word(gq_role_e role, bit servo_en, bit hw_fup_en);
@@ -1365,6 +1365,568 @@ package gq_frame_top_tests;
     q.env.finish(1);
   endtask
 
+  // Frames of frm_nonptp_gaps
+  typedef enum int unsigned {
+    KIND_UDP,
+    KIND_TCP,
+    KIND_OTHER_TYPE,
+    KIND_CUT_BEFORE_PORT,
+    KIND_CUT_IN_PORT,
+    KIND_PTP
+  } gq_gap_kind_e;
+
+  // Places of a gap, by the beat that it falls in front of
+  typedef enum int unsigned {
+    PLACE_PORT,
+    PLACE_BEFORE,
+    PLACE_CSUM,
+    PLACE_AFTER,
+    PLACE_LATER
+  } gq_gap_place_e;
+
+  class gq_gap_case;
+    gq_frame      frame;
+    gq_bytes_t    sent;
+    gq_gap_kind_e kind;
+    string        label;
+    int           port_beat = -1;
+    int           csum_beat = -1;
+  endclass
+
+  // What frm_nonptp_gaps sent, drew and checked
+  class gq_gap_tally;
+    gq_gap_case cases[$];
+    string required[$];
+    int unsigned hits[string];
+    int unsigned frames_of[string];
+    int unsigned beats_of[string];
+    int unsigned late_of[string];
+    string label_order[$];
+    int unsigned frames_checked = 0;
+    int unsigned beats_checked = 0;
+    int unsigned beats_late = 0;
+    int unsigned frames_late = 0;
+    int unsigned ptp_beats = 0;
+    int unsigned ptp_held_beats = 0;
+    int unsigned ptp_held_frames = 0;
+    int unsigned ptp_frames_bad = 0;
+
+    function void hit(string bin);
+      if (!hits.exists(bin)) hits[bin] = 0;
+      hits[bin]++;
+    endfunction
+
+    function void need(string bin);
+      required.push_back(bin);
+    endfunction
+
+    function void count(string label, int unsigned beats, int unsigned late);
+      if (!frames_of.exists(label)) begin
+        label_order.push_back(label);
+        frames_of[label] = 0;
+        beats_of[label]  = 0;
+        late_of[label]   = 0;
+      end
+      frames_of[label]++;
+      beats_of[label] += beats;
+      late_of[label] += late;
+    endfunction
+  endclass
+
+  function automatic string place_name(gq_gap_place_e place);
+    case (place)
+      PLACE_PORT: return "port";
+      PLACE_BEFORE: return "before";
+      PLACE_CSUM: return "csum";
+      PLACE_AFTER: return "after";
+      default: return "later";
+    endcase
+  endfunction
+
+  function automatic string kind_name(gq_gap_kind_e kind);
+    case (kind)
+      KIND_UDP: return "UDP";
+      KIND_TCP: return "TCP";
+      KIND_OTHER_TYPE: return "other type";
+      KIND_CUT_BEFORE_PORT: return "cut before port";
+      KIND_CUT_IN_PORT: return "cut in port";
+      default: return "PTP";
+    endcase
+  endfunction
+
+  function automatic string encap_name(gq_encap_e encap);
+    case (encap)
+      ENCAP_L2: return "L2";
+      ENCAP_UDP4: return "UDP4";
+      ENCAP_UDP6: return "UDP6";
+      default: return "none";
+    endcase
+  endfunction
+
+  // Offset of the UDP or TCP header behind a stack
+  function automatic int unsigned l4_offset(gq_stack_t st);
+    return 14 + 4 * st.vlans + ((st.encap == ENCAP_UDP6) ? 40 : 4 * st.ihl);
+  endfunction
+
+  // A gap before the checksum beat needs a beat between beat 0 and that beat
+  function automatic bit place_exists(gq_stack_t st, gq_gap_place_e place);
+    return place != PLACE_BEFORE || (l4_offset(st) + 6) / KEEP_W >= 2;
+  endfunction
+
+  // Beat that a gap at the given place falls in front of
+  function automatic int unsigned place_beat(gq_stack_t st, gq_gap_place_e place);
+    int unsigned port = (l4_offset(st) + 2) / KEEP_W;
+    int unsigned csum = (l4_offset(st) + 6) / KEEP_W;
+    case (place)
+      PLACE_PORT: return port;
+      PLACE_BEFORE: return urange(1, csum - 1);
+      PLACE_CSUM: return csum;
+      PLACE_AFTER: return csum + 1;
+      default: return urange(csum + 2, csum + 8);
+    endcase
+  endfunction
+
+  function automatic int unsigned gap_length();
+    int unsigned pick = urange(0, 9);
+    if (pick < 2) return 1;
+    if (pick < 5) return urange(2, 6);
+    if (pick < 9) return urange(7, 20);
+    return urange(21, 40);
+  endfunction
+
+  function automatic string gap_bucket(int unsigned idle);
+    if (idle == 1) return "gap 1";
+    if (idle <= 6) return "gap 2-6";
+    if (idle <= 20) return "gap 7-20";
+    return "gap 21-40";
+  endfunction
+
+  // Destination ports next to 319 and 320 and far from them
+  function automatic logic [15:0] other_port();
+    logic [15:0] near[] = '{
+        16'd53,
+        16'd318,
+        16'd321,
+        16'h3F01,
+        16'h4001,
+        16'h113F,
+        16'd0,
+        16'hFFFF
+    };
+    if (chance(40)) return near[urange(0, near.size()-1)];
+    return 16'(urange(1024, 60000));
+  endfunction
+
+  // Gaps in front of the given beats, and a short idle time in front of beat 0
+  function automatic void place_gaps(gq_frame f, int unsigned beats[$]);
+    f.gap.delete();
+    f.gap.push_back(chance(60) ? 0 : urange(1, 8));
+    for (int k = 1; k < f.beats(); k++) f.gap.push_back(0);
+    foreach (beats[i]) if (beats[i] >= 1 && beats[i] < f.beats()) f.gap[beats[i]] = gap_length();
+  endfunction
+
+  // UDP frame of `length` bytes to a port other than 319 and 320, with a PTP-like payload
+  function automatic gq_frame udp_other(gq_frame_seq q, gq_stack_t st, int unsigned length,
+                                        logic [15:0] port, int unsigned seq, string name);
+    gq_frame_spec s = q.spec(st, 4'(urange(0, 15)), 16'(seq), OTHER_PORT);
+    gq_bytes_t full;
+    s.udp_dport = port;
+    foreach (s.tpid[i]) s.tpid[i] = chance(50) ? ETH_VLAN_C : ETH_VLAN_S;
+    s.udp_zero_csum = st.encap == ENCAP_UDP4 && chance(10);
+    s.corr = urand64();
+    s.pad_to = 0;
+    full = s.build();
+    if (length > full.size()) s.payload_extra = length - full.size();
+    repeat (s.payload_extra) s.payload.push_back(urand_byte());
+    s.truncate_to = length;
+    return q.frame(s, name);
+  endfunction
+
+  // Copy of a frame with one field replaced
+  function automatic gq_frame patched(gq_frame f, int unsigned offset, int unsigned len,
+                                      logic [79:0] value, string name);
+    gq_frame copy = new(name);
+    copy.data = f.data;
+    copy.gap  = f.gap;
+    put_field(copy.data, offset, len, value);
+    return copy;
+  endfunction
+
+  // Length in bytes that puts the gap at `beat` inside a frame that holds its whole UDP header
+  function automatic int unsigned gap_frame_length(gq_stack_t st, int unsigned beat,
+                                                   output string bucket);
+    int unsigned low = l4_offset(st) + 8;
+    int unsigned pick = urange(0, 9);
+    if (low < 60) low = 60;
+    if (low < KEEP_W * beat + 1) low = KEEP_W * beat + 1;
+    if (pick < 4) begin
+      bucket = "length short";
+      return urange(low, (KEEP_W * (beat + 1) > low) ? KEEP_W * (beat + 1) : low);
+    end
+    if (pick < 7) begin
+      bucket = "length medium";
+      return urange((KEEP_W * (beat + 1) + 1 > low) ? KEEP_W * (beat + 1) + 1 : low, 300);
+    end
+    bucket = "length long";
+    return urange((301 > low) ? 301 : low, 1500);
+  endfunction
+
+  // Beat of the first field that a rewrite can change, where a hold starts
+  function automatic int unsigned hold_start(gq_pm_t p);
+    return ((p.encap == ENCAP_L2) ? p.ptp_off + PTP_OFF_CORR : p.csum_off) / KEEP_W;
+  endfunction
+
+  // Beat of the 54th byte of the PTP message, or the last beat of a shorter frame
+  function automatic int unsigned hold_end(gq_pm_t p, int unsigned beats);
+    int unsigned stop = (p.ptp_off + 53) / KEEP_W;
+    return (stop < beats) ? stop : beats - 1;
+  endfunction
+
+  // PTP frame with a gap, most often between its first changed field and its last needed byte
+  function automatic gq_frame ptp_gapped(gq_frame_seq q, int unsigned seq);
+    logic [3:0] types[] = '{
+        MSG_DELAY_REQ,
+        MSG_DELAY_REQ,
+        MSG_SYNC,
+        MSG_ANNOUNCE,
+        MSG_FOLLOW_UP,
+        MSG_DELAY_RESP,
+        MSG_PDELAY_REQ
+    };
+    gq_stack_t st = q.stacks[urange(0, q.stacks.size()-1)];
+    logic [3:0] msg = types[urange(0, types.size()-1)];
+    gq_frame_spec s = q.spec(st, msg, 16'(seq), OWN_PORT);
+    gq_frame f;
+    gq_pm_t p;
+    int unsigned beats[$];
+    foreach (s.tpid[i]) s.tpid[i] = chance(50) ? ETH_VLAN_C : ETH_VLAN_S;
+    if (st.encap != ENCAP_L2) s.udp_dport = chance(50) ? UDP_PTP_EVENT : UDP_PTP_GENERAL;
+    s.udp_zero_csum = st.encap == ENCAP_UDP4 && chance(10);
+    if (msg == MSG_SYNC && chance(50)) s.flags = 16'h0000;
+    s.corr = urand64();
+    s.payload_extra = chance(50) ? 0 : urange(1, 400);
+    repeat (s.payload_extra) s.payload.push_back(urand_byte());
+    f = q.frame(s, $sformatf("PTP type %0d %s", msg, q.stack_name(st)));
+    p = parse_frame(f.data);
+    if (chance(70) && hold_end(p, f.beats()) > hold_start(p))
+      beats.push_back(urange(hold_start(p) + 1, hold_end(p, f.beats())));
+    else if (chance(70)) beats.push_back(urange(1, f.beats() - 1));
+    place_gaps(f, beats);
+    return f;
+  endfunction
+
+  // Send a frame, and note what the test must check on it
+  task automatic send_gap_case(gq_frame_seq q, gq_gap_tally tally, gq_frame f, gq_gap_kind_e kind,
+                               string label, gq_stack_t st);
+    gq_gap_case c = new();
+    gq_pm_t p = parse_frame(f.data);
+    c.frame = f;
+    c.sent  = f.data;
+    c.kind  = kind;
+    c.label = {kind_name(kind), " ", label};
+    if (kind == KIND_PTP) c.label = $sformatf("PTP %s/%0dvlan", encap_name(p.encap), p.vlans);
+    if (kind inside {KIND_UDP, KIND_TCP}) begin
+      c.port_beat = (l4_offset(st) + 2) / KEEP_W;
+      c.csum_beat = (l4_offset(st) + 6) / KEEP_W;
+    end
+    gq_report::check(p.ptp == (kind == KIND_PTP), $sformatf(
+                     "%s is %s by the parser model", f.name, (kind == KIND_PTP) ? "PTP" : "not PTP"
+                     ));
+    tally.cases.push_back(c);
+    q.send_tx(f);
+  endtask
+
+  function automatic string cycle_list(longint cycles[$]);
+    string text = "";
+    foreach (cycles[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", cycles[i])};
+    return text;
+  endfunction
+
+  // Every beat of a frame that is not PTP leaves D_TX cycles after it was accepted, unchanged
+  function automatic void check_fixed(gq_gap_tally tally, gq_gap_case c, gq_tx_seen seen);
+    gq_tx_exp x = seen.x;
+    int unsigned n = (c.sent.size() + KEEP_W - 1) / KEEP_W;
+    int unsigned late = 0;
+    int first_late = -1;
+    gq_report::check(bytes_equal(seen.data, c.sent), $sformatf(
+                     "%s (%s) leaves tx_out unchanged", c.frame.name, c.label));
+    gq_report::check(!seen.err && seen.user_ok, $sformatf(
+                     "%s leaves with tx_out_tuser zero", c.frame.name));
+    gq_report::check(seen.ready_ok, $sformatf("tx_out_tready high while %s passed", c.frame.name));
+    if (x.in_cycle.size() != n || seen.cycles.size() != n) begin
+      gq_report::error($sformatf(
+                       "%s: %0d beats sent, %0d accepted, %0d left",
+                       c.frame.name,
+                       n,
+                       x.in_cycle.size(),
+                       seen.cycles.size()
+                       ));
+      return;
+    end
+    for (int k = 0; k < n; k++) begin
+      logic [KEEP_W-1:0] keep = '1;
+      if (k + 1 == n) keep = KEEP_W'((64'd1 << (c.sent.size() - KEEP_W * k)) - 64'd1);
+      gq_report::check(seen.keep[k] === keep, $sformatf(
+                       "%s beat %0d tkeep %h, want %h", c.frame.name, k, seen.keep[k], keep));
+      if (seen.cycles[k] != x.in_cycle[k] + D_TX) begin
+        late++;
+        if (first_late < 0) first_late = k;
+      end
+    end
+    tally.frames_checked++;
+    tally.beats_checked += n;
+    tally.count(c.label, n, late);
+    if (late > 0) begin
+      string text = $sformatf(
+          "%s (%s): %0d of %0d beats off D_TX, first beat %0d in %0d out %0d, want %0d, beats in at %s, out at %s",
+          c.frame.name,
+          c.label,
+          late,
+          n,
+          first_late,
+          x.in_cycle[first_late],
+          seen.cycles[first_late],
+          x.in_cycle[first_late] + D_TX,
+          cycle_list(
+              x.in_cycle
+          ),
+          cycle_list(
+              seen.cycles
+          )
+      );
+      tally.beats_late += late;
+      tally.frames_late++;
+      if (tally.frames_late <= 10) gq_report::info({"late: ", text});
+      gq_report::error(text);
+    end else begin
+      gq_report::check(1'b1, "every beat at D_TX");
+    end
+  endfunction
+
+  // A PTP frame may be held: its beats from the first changed field on leave back to back up to
+  // the beat of the 54th byte of the message, which keeps D_TX, as every other beat does
+  function automatic void check_held(gq_gap_tally tally, gq_gap_case c, gq_tx_seen seen);
+    gq_tx_exp x = seen.x;
+    gq_pm_t p = parse_frame(c.sent);
+    int unsigned n = seen.cycles.size();
+    int first;
+    int stop;
+    int unsigned held = 0;
+    bit bad = 0;
+    gq_report::check(bytes_equal(seen.data, x.data), $sformatf(
+                     "%s (%s) leaves tx_out as the model has it", c.frame.name, c.label));
+    gq_report::check(seen.ready_ok, $sformatf("tx_out_tready high while %s passed", c.frame.name));
+    if (x.in_cycle.size() != n || n == 0) begin
+      gq_report::error($sformatf(
+                       "%s: %0d beats accepted, %0d left", c.frame.name, x.in_cycle.size(), n));
+      return;
+    end
+    first = hold_start(p);
+    stop  = hold_end(p, n);
+    for (int k = 0; k < n; k++) begin
+      longint fixed = x.in_cycle[k] + D_TX;
+      longint back_to_back = seen.cycles[stop] - (stop - k);
+      bit may_wait = k >= first && k < stop;
+      bit ok = seen.cycles[k] == fixed || (may_wait && seen.cycles[k] == back_to_back);
+      string want = $sformatf("%0d", fixed);
+      if (may_wait) want = $sformatf("%0d or %0d", fixed, back_to_back);
+      if (seen.cycles[k] != fixed) held++;
+      if (!ok && !bad) begin
+        string text = $sformatf(
+            "%s (%s) beat %0d: in %0d out %0d, want %s, hold from beat %0d to %0d, beats in at %s, out at %s",
+            c.frame.name,
+            c.label,
+            k,
+            x.in_cycle[k],
+            seen.cycles[k],
+            want,
+            first,
+            stop,
+            cycle_list(
+                x.in_cycle
+            ),
+            cycle_list(
+                seen.cycles
+            )
+        );
+        tally.ptp_frames_bad++;
+        if (tally.ptp_frames_bad <= 10) gq_report::info({"off the hold rule: ", text});
+        gq_report::error(text);
+        bad = 1;
+      end
+    end
+    if (!bad) gq_report::check(1'b1, "PTP frame beats at D_TX or held");
+    tally.count(c.label, n, 0);
+    tally.ptp_beats += n;
+    tally.ptp_held_beats += held;
+    if (held > 0) tally.ptp_held_frames++;
+  endfunction
+
+  // Note the gap places and lengths that the frame was accepted with
+  function automatic void note_gaps(gq_gap_tally tally, gq_gap_case c, gq_tx_seen seen);
+    gq_tx_exp x = seen.x;
+    gq_pm_t   p = parse_frame(c.sent);
+    for (int k = 1; k < x.in_cycle.size(); k++) begin
+      longint idle = x.in_cycle[k] - x.in_cycle[k-1] - 1;
+      if (idle == 0) continue;
+      tally.hit(gap_bucket(int'(idle)));
+      tally.hit({c.label, " gap"});
+      if (c.kind == KIND_PTP && k > hold_start(p) && k <= hold_end(p, x.in_cycle.size()))
+        tally.hit({"PTP ", encap_name(p.encap), " gap inside the hold"});
+      if (c.csum_beat < 0) continue;
+      if (k == c.port_beat) tally.hit({c.label, " @port"});
+      if (k >= 1 && k < c.csum_beat) tally.hit({c.label, " @before"});
+      if (k == c.csum_beat) tally.hit({c.label, " @csum"});
+      if (k == c.csum_beat + 1) tally.hit({c.label, " @after"});
+      if (k >= c.csum_beat + 2) tally.hit({c.label, " @later"});
+    end
+  endfunction
+
+  // UDP frames to other ports, and the same frames over TCP and other EtherTypes, with gaps
+  // around the checksum beat, among cut frames and gapped PTP frames
+  task automatic t_nonptp_gaps(gq_frame_seq q);
+    logic [15:0] types[] = '{16'h0806, 16'h88CC, 16'h88B5, 16'h22F0, 16'h8847, 16'h88F8};
+    gq_stack_t udp[$];
+    gq_gap_tally tally = new();
+    int unsigned seq = 4000;
+    foreach (q.stacks[k]) if (q.stacks[k].encap != ENCAP_L2) udp.push_back(q.stacks[k]);
+    q.bring_up(ROLE_MASTER, 0, 1);
+    q.env.keep_tx_seen = 1;
+
+    // Bins that must be drawn
+    foreach (udp[k]) begin
+      string name = q.stack_name(udp[k]);
+      for (int place = PLACE_PORT; place <= PLACE_LATER; place++) begin
+        if (!place_exists(udp[k], gq_gap_place_e'(place))) continue;
+        tally.need({"UDP ", name, " @", place_name(gq_gap_place_e'(place))});
+        tally.need({"TCP ", name, " @", place_name(gq_gap_place_e'(place))});
+      end
+      tally.need({"cut before port ", name, " gap"});
+      tally.need({"cut in port ", name, " gap"});
+    end
+    for (int v = 0; v < 3; v++) tally.need($sformatf("other type %0dvlan gap", v));
+    foreach (types[i]) tally.need($sformatf("EtherType %04h", types[i]));
+    tally.need("gap 1");
+    tally.need("gap 2-6");
+    tally.need("gap 7-20");
+    tally.need("gap 21-40");
+    tally.need("length short");
+    tally.need("length medium");
+    tally.need("length long");
+    for (int i = 0; i < 2; i++) begin
+      tally.need($sformatf("outer TPID %04h", i ? ETH_VLAN_S : ETH_VLAN_C));
+      tally.need($sformatf("inner TPID %04h", i ? ETH_VLAN_S : ETH_VLAN_C));
+    end
+    tally.need("PTP L2 gap inside the hold");
+    tally.need("PTP UDP4 gap inside the hold");
+    tally.need("PTP UDP6 gap inside the hold");
+
+    // Every UDP stack and gap place, then as many frames at random
+    for (int round = 0; round < 2; round++) begin
+      int unsigned draws = (round == 0) ? udp.size() * 5 : 300;
+      gq_report::info(round == 0 ? "sending every stack and gap place" : "sending a random mix");
+      for (int i = 0; i < draws; i++) begin
+        gq_stack_t st = (round == 0) ? udp[i/5] : udp[urange(0, udp.size()-1)];
+        gq_gap_place_e place = gq_gap_place_e'((round == 0) ? i % 5 : urange(0, 4));
+        string name = q.stack_name(st);
+        int unsigned l4 = l4_offset(st);
+        int unsigned etype_at = 12 + 4 * st.vlans;
+        int unsigned beats[$];
+        string bucket;
+        gq_frame f;
+        logic [15:0] etype = types[urange(0, types.size()-1)];
+        int unsigned length;
+        if (!place_exists(st, place)) place = PLACE_CSUM;
+        beats.push_back(place_beat(st, place));
+        length = gap_frame_length(st, beats[0], bucket);
+        f = udp_other(q, st, length, other_port(), seq++, {"UDP to another port, ", name});
+        if (chance(25)) beats.push_back(urange(1, f.beats() - 1));
+        place_gaps(f, beats);
+        tally.hit(bucket);
+        if (st.vlans >= 1) tally.hit($sformatf("outer TPID %04h", 16'(get_field(f.data, 12, 2))));
+        if (st.vlans == 2) tally.hit($sformatf("inner TPID %04h", 16'(get_field(f.data, 16, 2))));
+        send_gap_case(q, tally, f, KIND_UDP, name, st);
+
+        // the same frame over TCP, to the PTP ports or others, and over another EtherType
+        f = patched(f, etype_at + ((st.encap == ENCAP_UDP6) ? 8 : 11), 1, 80'd6, {"TCP, ", name});
+        if (chance(50)) put_field(f.data, l4 + 2, 2, chance(50) ? UDP_PTP_EVENT : UDP_PTP_GENERAL);
+        send_gap_case(q, tally, f, KIND_TCP, name, st);
+        f = patched(f, etype_at, 2, 80'(etype),
+                    $sformatf("EtherType %04h, %0d tags", etype, st.vlans));
+        tally.hit($sformatf("EtherType %04h", etype));
+        send_gap_case(q, tally, f, KIND_OTHER_TYPE, $sformatf("%0dvlan", st.vlans), st);
+
+        // a frame that ends before or inside its destination port, which may be 319 or 320
+        if (round == 1 || place == PLACE_CSUM || place == PLACE_AFTER) begin
+          bit inside_port = (round == 0) ? place == PLACE_AFTER : chance(50);
+          int unsigned shortest = (l4 - 4 > KEEP_W) ? l4 - 4 : KEEP_W + 1;
+          logic [15:0] port = chance(70) ? UDP_PTP_EVENT : other_port();
+          length = inside_port ? l4 + 3 : urange(shortest, l4 + 2);
+          f = udp_other(q, st, length, port, seq++,
+                        $sformatf("UDP cut at %0d bytes, %s", length, name));
+          beats.delete();
+          beats.push_back(urange(1, f.beats() - 1));
+          place_gaps(f, beats);
+          send_gap_case(q, tally, f, inside_port ? KIND_CUT_IN_PORT : KIND_CUT_BEFORE_PORT, name,
+                        st);
+        end
+
+        // now and then a PTP frame, which may be held
+        if (chance(35)) send_gap_case(q, tally, ptp_gapped(q, seq++), KIND_PTP, "", st);
+        while (q.env.txd.queue.size() > 16) q.env.wait_cycles(8);
+      end
+    end
+    q.env.wait_quiet();
+
+    // Check every frame against the rule for its kind
+    gq_report::check(q.env.tx_seen.size() == tally.cases.size(), $sformatf(
+                     "%0d frames sent, %0d left tx_out", tally.cases.size(), q.env.tx_seen.size()));
+    foreach (tally.cases[i]) begin
+      gq_gap_case c = tally.cases[i];
+      if (i >= q.env.tx_seen.size()) break;
+      note_gaps(tally, c, q.env.tx_seen[i]);
+      if (c.kind == KIND_PTP) check_held(tally, c, q.env.tx_seen[i]);
+      else check_fixed(tally, c, q.env.tx_seen[i]);
+    end
+
+    // Report per stack, then the bins that were never drawn
+    foreach (tally.label_order[i]) begin
+      string s = tally.label_order[i];
+      string places = "";
+      foreach (tally.hits[bin])
+      if (bin.len() > s.len() + 2 && bin.substr(0, s.len() + 1) == {s, " @"})
+        places = {
+          places, $sformatf(" %s %0d", bin.substr(s.len() + 2, bin.len() - 1), tally.hits[bin])
+        };
+      gq_report::info($sformatf(
+                      "  %s: %0d frames, %0d beats, %0d late%s",
+                      s,
+                      tally.frames_of[s],
+                      tally.beats_of[s],
+                      tally.late_of[s],
+                      (places == "") ? "" : {", gaps at", places}
+                      ));
+    end
+    gq_report::info($sformatf(
+                    "%0d frames that are not PTP, %0d beats checked at D_TX, %0d late in %0d frames",
+                    tally.frames_checked,
+                    tally.beats_checked,
+                    tally.beats_late,
+                    tally.frames_late
+                    ));
+    gq_report::info($sformatf(
+                    "%0d beats of PTP frames checked, %0d held in %0d frames, %0d frames off the hold rule",
+                    tally.ptp_beats,
+                    tally.ptp_held_beats,
+                    tally.ptp_held_frames,
+                    tally.ptp_frames_bad
+                    ));
+    foreach (tally.required[i])
+      gq_report::check(tally.hits.exists(tally.required[i]), {"drawn: ", tally.required[i]});
+    q.env.expect_min[CNT_TX_DELAY_REQ] = 20;
+    q.env.finish(1);
+  endtask
+
   task automatic run(
       string test, virtual gq_apb_vif apb, virtual gq_axis_vif #(.USER_W(RX_IN_USER_W)) rx_in,
       virtual gq_axis_vif #(.USER_W(RX_OUT_USER_W)) rx_out,
@@ -1389,6 +1951,7 @@ package gq_frame_top_tests;
       "frm_slot_race": t_slot_race(q);
       "frm_one_beat": t_one_beat(q);
       "frm_age_role_window": t_age_role_window(q);
+      "frm_nonptp_gaps": t_nonptp_gaps(q);
       default: begin
         gq_report::error({"unknown test ", test});
         gq_report::finish(test);
