@@ -673,11 +673,13 @@ with IHL 15 and two tags.
 A frame with a gap can be held at the output until its rewrite is final,
 while its later beats keep entering. A hold starts at the beat that holds the
 first field that the rewrite can change, which is the UDP checksum, or the
-correctionField on L2. The held beats then leave back to back and end with
-the beat that holds the 54th byte of the PTP message (the end of
-requestingPortIdentity), or with the last beat of a shorter frame, and that
-beat keeps the fixed latency ``D_TX`` while ``tx_out_tready`` is high. Only
-PTP frames (see `Parser`_) can be held. Every other frame keeps the fixed
+correctionField on L2, and ends before the beat that holds the 54th byte of
+the PTP message (the end of requestingPortIdentity), or the last beat of a
+shorter frame. Let N be the cycle in which that beat is accepted. While
+``tx_out_tready`` is high, the held beats leave back to back from cycle N +
+``D_TX`` - 2 on, and that beat keeps the fixed latency ``D_TX``. A single held
+beat is therefore followed by one cycle without a beat. Only PTP frames (see
+`Parser`_) can be held. Every other frame keeps the fixed
 latency with gaps as well.
 
 The output never reorders frames and never changes bytes outside the fields

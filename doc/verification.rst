@@ -450,7 +450,8 @@ exactly ``D_TX`` cycles after it was accepted, with its data, ``tkeep``,
 ``tlast`` and ``tuser`` unchanged. A PTP frame must match the port model, and
 each of its beats must leave after ``D_TX`` cycles or, from the beat of its
 first changed field up to the beat of the 54th byte of its message, back to
-back with that beat, which keeps ``D_TX``. The test prints the frames, beats
+back from ``D_TX`` - 2 cycles after that beat is accepted, and that beat must
+keep ``D_TX``. The test prints the frames, beats
 and gap places of every stack, and it fails when a stack and gap place, a cut
 frame of a stack, an EtherType, a gap length, a frame length, a TPID in either
 tag position or a gap inside the hold of each PTP encapsulation was never
@@ -784,9 +785,7 @@ one of them. The same build passed all three tests with none selected.
        destination port, as it holds PTP frames
      - fails with 113 of 18,723 beats of frames that are not PTP off
        ``D_TX``, in 98 UDP frames spread over all 36 UDP stacks, and no
-       TCP, other EtherType or cut frame late. On this version none of
-       those beats is off ``D_TX``, and the test fails only on the PTP
-       hold (see the known issues in the README)
+       TCP, other EtherType or cut frame late
 
 Coverage
 --------

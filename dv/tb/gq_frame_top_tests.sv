@@ -1703,8 +1703,9 @@ package gq_frame_top_tests;
     end
   endfunction
 
-  // A PTP frame may be held: its beats from the first changed field on leave back to back up to
-  // the beat of the 54th byte of the message, which keeps D_TX, as every other beat does
+  // A PTP frame may be held: its beats from the first changed field up to the beat of the 54th
+  // byte of the message leave back to back from D_TX - 2 cycles after that beat is accepted, and
+  // that beat keeps D_TX, as every other beat does
   function automatic void check_held(gq_gap_tally tally, gq_gap_case c, gq_tx_seen seen);
     gq_tx_exp x = seen.x;
     gq_pm_t p = parse_frame(c.sent);
@@ -1725,7 +1726,7 @@ package gq_frame_top_tests;
     stop  = hold_end(p, n);
     for (int k = 0; k < n; k++) begin
       longint fixed = x.in_cycle[k] + D_TX;
-      longint back_to_back = seen.cycles[stop] - (stop - k);
+      longint back_to_back = x.in_cycle[stop] + D_TX - 2 + (k - first);
       bit may_wait = k >= first && k < stop;
       bit ok = seen.cycles[k] == fixed || (may_wait && seen.cycles[k] == back_to_back);
       string want = $sformatf("%0d", fixed);

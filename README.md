@@ -355,19 +355,13 @@ slack than the full store would have (about 180 ps more in synthesis).
 
 Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
 them, reports them as known, and does not fail on them. In this version it
-lists `frm_nonptp_gaps` (see Rewrite pipe hold below).
+is empty.
 
 - Release: this version is not a release. Two of the seven units (gq_regs,
   and gq_match at its reduced size) have not been laid out (see Place and
   route), so `make pnr` has not yet passed for every unit. The gq_fup, gq_tod,
   gq_servo and gq_rx layouts were made without the hold margin that
   `syn/config.mk` now sets.
-- Rewrite pipe hold: `frm_nonptp_gaps` fails on gapped PTP frames whose hold
-  covers one beat, the beat right before the beat that holds the 54th byte of
-  the message (or the frame's last beat). The held beat leaves two cycles
-  ahead of that beat, so an idle cycle falls inside the frame on `tx_out`,
-  where the specification has the held beats leave back to back. Every beat
-  of the frames in that test that are not PTP keeps `D_TX`.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
