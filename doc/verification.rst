@@ -102,7 +102,10 @@ to the test's ``+SEED`` (or 1 where it has none), and you must give both
 arguments to repeat a run by hand. The frame and lock tests assert ``rst_n``
 from time zero and drive the stream and port inputs with plain assignments,
 because Verilator skips a clocking block drive that repeats the block's
-previous value, which also starts at random. Note these limits of Verilator
+previous value, which also starts at random. ``+POWER_UP_RESET=N`` holds
+``rst_n`` low for exactly the first N clock edges of a frame test, and the
+single-port harness starts its time bus flops empty so that a power-up reset
+of one edge sees no word that no instance sent. Note these limits of Verilator
 5.052, which the classes work around:
 
 * A ``dist`` picks its bucket before the solver sees the other constraints.
@@ -147,7 +150,11 @@ checks. *Not checked* marks an item that no test checks.
    * - Reset in mid-traffic on each path, frame and access in the first cycle
        after it
      - ``frm_reset_rx``, ``frm_reset_tx``, ``frm_reset_state``,
-       ``reg_reset_access``
+       ``frm_reset_short``, ``reg_reset_access``
+   * - Reset of one to four cycles, one to four cycles after a start beat on
+       ``rx_in``, and a power-up reset of one clock edge, with no checker
+       firing
+     - ``frm_reset_short``
    * - Reset of one instance alone, driver and receiver, access in the first
        cycle after it
      - ``sys_rx_reset``, ``sys_driver_reset``, ``sys_reset_takeover``,
@@ -159,8 +166,8 @@ checks. *Not checked* marks an item that no test checks.
      - ``reg_reset_mid_access``
    * - Ingress resync at the next start beat, egress resync after ``tlast``,
        first output frame marked bad
-     - ``frm_reset_rx``, ``frm_reset_tx``, ``frm_reset_state``, and the
-       first frames of every frame test
+     - ``frm_reset_rx``, ``frm_reset_tx``, ``frm_reset_state``,
+       ``frm_reset_short``, and the first frames of every frame test
    * - Register reset values, access types, ``pslverr``, ``pstrb``,
        ``prdata`` outside an access
      - ``reg_reset``, ``reg_bad_addr``, ``reg_sticky``, every time test
@@ -346,6 +353,23 @@ checks. *Not checked* marks an item that no test checks.
        (the cycle itself)
    * - Frames of one beat, below the Ethernet minimum, on both paths
      - ``frm_one_beat``
+
+``frm_reset_short`` starts from a power-up reset of one clock edge and then
+resets the instance 48 times, for one to four cycles from one to four cycles
+after the start beat of a frame on ``rx_in``. It sweeps every offset and
+length with a frame of 10 beats, a one-beat frame, and a frame whose start
+beat meets a full rx buffer behind a stalled ``rx_out``. At the offset
+``D_RX`` the last two place a frame end and an overflow in the first cycle of
+the reset. Frames are in flight on ``tx_in`` and wait behind the cut frame on
+both paths. The test checks the cycles of each reset and that nothing of the
+cut frame leaves ``rx_out``, compares every output with the port model, and
+requires two frames on each path to pass after the reset, one before the
+time is valid again and one after. The specification gives no minimum reset
+length, so a bound checker that compares with an earlier cycle must take that
+cycle from flops that reset clears, as ``gq_rx_chk`` does for start beats,
+frame ends and overflows, or compare only once that cycle lies after the
+reset. ``$past`` reaches back across a reset, and into the random state before
+the first clock edge.
 
 ``frm_reset_state`` resets the instance in mid-traffic while the store holds
 26 entries, 8 template slots are taken and the event queue holds 6 records.
@@ -585,6 +609,18 @@ one of them. The same build passed all three tests with none selected.
      - the port model keeps its store entries over a reset
      - fails with 38 errors (flush records and fills that the design
        does not produce)
+   * - ``frm_reset_short``
+     - ``gq_rx_chk`` compares the capture, the frame count and the overflow
+       count with ``$past`` of the start beat, the frame end and the
+       overflow, and ``gq_match_chk`` checks the hit vector in the first
+       cycle after reset
+     - fails with 27 assertion failures at its seed: ``a_capture_on_sof``
+       after the power-up reset and in every round whose reset ends within
+       ``D_RX`` cycles of a start beat, ``a_frame_count`` and
+       ``a_overflow_count`` for a one-cycle reset ``D_RX`` cycles after the
+       one-beat frame and the frame that meets a full buffer. In the
+       power-up reset alone 181 of 200 seeds fail, 31 of them on
+       ``a_hit_onehot``
    * - ``frm_merge_alternate``
      - the merge records the ``tx_in`` frame as the last source at every
        decision (one line of ``gq_tx_merge.sv``)

@@ -61,6 +61,11 @@ package gq_frame_env_pkg;
     longint reset_end_cycle = -1;
     bit reset_outputs_ok = 1;
     event reset_released;
+    bit start_reset_armed = 0;
+    int unsigned start_reset_delay = 0;
+    int unsigned start_reset_cycles = 0;
+    longint start_reset_cycle = -1;
+    longint start_reset_beat = -1;
     logic [1:0] lane_cur = 0;
     logic [15:0] pcs_cur = 0;
     bit fixed_tx_ts = 0;
@@ -154,7 +159,15 @@ package gq_frame_env_pkg;
     // Start the monitors and drivers with the instance in reset
     task automatic start(int unsigned reset_cycles = 8);
       int unsigned seed;
+      int unsigned power_up_edges;
       if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+      // Take the power-up reset in clock edges from +POWER_UP_RESET. rst_n is low from time
+      // zero, so the drive below holds it for the edges after the first.
+      if ($value$plusargs("POWER_UP_RESET=%d", power_up_edges)) begin
+        gq_report::check(power_up_edges >= 1, "+POWER_UP_RESET gives at least one edge");
+        reset_cycles = (power_up_edges > 0) ? power_up_edges - 1 : 0;
+        gq_report::info($sformatf("power-up reset of %0d clock edges", power_up_edges));
+      end
       // Assert reset and idle the stream and port inputs from time zero
       // These inputs are driven with plain assignments, never through a clocking block. A
       // clocking block drive that repeats the block's previous value is skipped by Verilator,
@@ -311,6 +324,11 @@ package gq_frame_env_pkg;
       if (rx_in.cb.tvalid && rx_in.cb.tready && rx_in.cb.tuser[RX_IN_USER_W-1]) begin
         rxi_starts++;
         rxi_start_cycle = cycle;
+        if (start_reset_armed) begin
+          start_reset_armed = 0;
+          start_reset_beat  = cycle;
+          start_reset_cycle = cycle + start_reset_delay;
+        end
       end
       if (rx_in.cb.tvalid && rx_in.cb.tready)
         model.rx_beat(cycle, rx_in.cb.tdata, rx_in.cb.tkeep, rx_in.cb.tlast, rx_in.cb.tuser, tod);
@@ -649,6 +667,10 @@ package gq_frame_env_pkg;
     // Drive reset, the transmit sideband and both sinks for the next cycle
     function void drive_next();
       bit r;
+      if (start_reset_cycle == cycle + 1) begin
+        reset_left = start_reset_cycles;
+        start_reset_cycle = -1;
+      end
       if (reset_left > 0) begin
         reset_left--;
         port.rst_n <= 1'b0;
@@ -686,6 +708,16 @@ package gq_frame_env_pkg;
       apb_lock.put(1);
       drain_on = was_on;
     endtask
+
+    // Reset of the instance for a number of cycles from a number of cycles after the next start
+    // beat on rx_in. The caller keeps the APB idle until the reset is released.
+    function void arm_start_reset(int unsigned delay, int unsigned cycles);
+      gq_report::check(delay >= 1 && cycles >= 1,
+                       "a reset after a start beat is one cycle or more");
+      start_reset_delay  = delay;
+      start_reset_cycles = cycles;
+      start_reset_armed  = 1;
+    endfunction
 
     // APB with the lock, and the configuration mirror
     task automatic reg_write(logic [11:0] addr, logic [31:0] data);

@@ -19,6 +19,10 @@ module gq_tb_single;
 
   gq_tbus_t chip_flops[TBUS_CHIP_FLOPS];
 
+  // Start the chip flops empty. Random initial state would otherwise put words that no
+  // instance sent on tbus_in after a power-up reset shorter than TBUS_CHIP_FLOPS edges.
+  initial foreach (chip_flops[stage]) chip_flops[stage] = '0;
+
   // Loop the bus back through the chip flops
   always_ff @(posedge clk) begin
     chip_flops[0] <= port.tbus_out.valid ? port.tbus_out : '0;

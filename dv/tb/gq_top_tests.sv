@@ -10,7 +10,7 @@ package gq_top_tests;
 
   // Tests of this package, dispatched by the harness
   function automatic bit has(string test);
-    return test inside {"frm_reset_state", "frm_merge_alternate"};
+    return test inside {"frm_reset_state", "frm_merge_alternate", "frm_reset_short"};
   endfunction
 
   // Reset in mid-traffic while the store, the template buffer and the event queue hold state
@@ -149,6 +149,128 @@ package gq_top_tests;
     q.env.finish(1);
   endtask
 
+  // Frames on rx_in that a short reset cuts
+  typedef enum {
+    CUT_LONG,
+    CUT_ONE_BEAT,
+    CUT_FULL_BUFFER
+  } gq_cut_e;
+
+  function automatic string cut_name(gq_cut_e kind);
+    case (kind)
+      CUT_LONG: return "frame of 10 beats";
+      CUT_ONE_BEAT: return "one-beat frame";
+      default: return "frame meeting a full rx buffer";
+    endcase
+  endfunction
+
+  // One reset of `cycles` cycles from `delay` cycles after the start beat of a frame on rx_in
+  task automatic short_reset_round(gq_frame_seq q, gq_cut_e kind, int unsigned delay,
+                                   int unsigned cycles);
+    string what = $sformatf(
+        "%s, reset of %0d cycles from %0d cycles after its start", cut_name(kind), cycles, delay
+    );
+    gq_frame cut;
+    int unsigned rx_out_before;
+    int unsigned tx_out_before;
+    gq_report::info({"round: ", what});
+
+    // Keep the APB idle through the reset
+    q.env.drain_on = 0;
+    while (q.env.drain_busy) q.env.wait_cycles(1);
+
+    // Fill the rx buffer behind a stalled rx_out, so that the start beat is discarded as it
+    // leaves the delay line
+    if (kind == CUT_FULL_BUFFER) begin
+      q.env.rx_ready_pct = 0;
+      repeat (3) q.send_rx(q.non_ptp(700, "frame filling the rx buffer"));
+      q.wait_rx_idle();
+      while (q.env.model.rxb.pending.size() != 0) q.env.wait_cycles(1);
+      gq_report::check(q.env.model.rxb.buffer.size() == RX_BUF_BEATS, $sformatf(
+                       "rx buffer holds %0d beats before the reset", q.env.model.rxb.buffer.size()
+                       ));
+    end
+
+    // Reset after the start beat, with frames in flight and queued behind on both paths
+    if (kind == CUT_ONE_BEAT) begin
+      gq_frame_spec one = q.spec(q.stacks[0], MSG_SYNC, 16'd0, OWN_PORT);
+      one.non_ptp = 1;
+      one.encap = ENCAP_NONE;
+      one.ethertype = 16'h88B5;
+      one.pad_to = 0;
+      one.truncate_to = KEEP_W;
+      cut = q.frame(one, "one-beat rx frame cut by the reset");
+      gq_report::check(cut.beats() == 1, "the cut frame is one beat");
+    end else begin
+      cut = q.non_ptp(320, "rx frame cut by the reset");
+    end
+    rx_out_before = q.env.rx_frames_out;
+    q.env.arm_start_reset(delay, cycles);
+    q.send_rx(cut);
+    q.send_rx(q.non_ptp(100, "rx frame behind the cut one"));
+    q.send_tx(q.non_ptp(320, "tx frame in flight at the reset"));
+    q.send_tx(q.non_ptp(100, "tx frame behind it"));
+    @(q.env.reset_released);
+    q.env.rx_ready_pct = 100;
+    q.env.wait_cycles(2);
+    gq_report::check(q.env.reset_end_cycle == q.env.start_reset_beat + delay + cycles, $sformatf(
+                     "start beat in cycle %0d, rst_n high again from cycle %0d",
+                     q.env.start_reset_beat,
+                     q.env.reset_end_cycle
+                     ));
+    gq_report::check(q.env.rx_frames_out == rx_out_before, $sformatf(
+                     "no rx frame left rx_out between the start beat and the reset (%0d)",
+                     q.env.rx_frames_out - rx_out_before
+                     ));
+
+    // Pass the next frames, first without valid time and then with it
+    rx_out_before = q.env.rx_frames_out;
+    tx_out_before = q.env.tx_frames_out;
+    q.send_rx(q.non_ptp(100, "rx frame after the reset"));
+    q.send_tx(q.non_ptp(100, "tx frame after the reset"));
+    q.env.wait_quiet();
+    q.env.set_ctrl(ROLE_MASTER, 0, 1);
+    q.env.set_time(48'h0000_5F00_4321, 30'd999_999_000, $urandom);
+    q.send_rx(q.non_ptp(100, "rx frame with valid time after the reset"));
+    q.send_tx(q.non_ptp(100, "tx frame with valid time after the reset"));
+    q.env.wait_quiet();
+    q.env.check_point(what);
+    gq_report::check(
+        q.env.rx_frames_out >= rx_out_before + 2 && q.env.tx_frames_out >= tx_out_before + 2,
+        $sformatf(
+        "frames after the reset left rx_out (%0d) and tx_out (%0d)",
+        q.env.rx_frames_out - rx_out_before,
+        q.env.tx_frames_out - tx_out_before
+        ));
+  endtask
+
+  // Resets of one to four cycles from one to D_RX cycles after a start beat on rx_in, each
+  // with a long frame, a one-beat frame and a frame that meets a full rx buffer
+  task automatic t_reset_short(gq_frame_seq q);
+    localparam int unsigned LONGEST = 4;
+    int unsigned power_up_edges;
+    q.bring_up(ROLE_MASTER, 0, 1);
+
+    // Check the power-up reset that the test list asks for
+    if ($value$plusargs("POWER_UP_RESET=%d", power_up_edges))
+      gq_report::check(q.env.reset_end_cycle == longint'(power_up_edges) + 1, $sformatf(
+                       "rst_n was low for the first %0d clock edges, %0d asked for",
+                       q.env.reset_end_cycle - 1,
+                       power_up_edges
+                       ));
+    q.env.check_point("after power-up");
+
+    // Sweep the reset offset and length for each kind of cut frame
+    for (int kind = CUT_LONG; kind <= CUT_FULL_BUFFER; kind++) begin
+      for (int unsigned delay = 1; delay <= D_RX; delay++) begin
+        for (int unsigned cycles = 1; cycles <= LONGEST; cycles++) begin
+          short_reset_round(q, gq_cut_e'(kind), delay, cycles);
+        end
+      end
+    end
+    q.env.finish(1);
+  endtask
+
   // Filled frames and tx_in frames that both wait at a boundary alternate
   task automatic t_merge_alternate(gq_frame_seq q);
     localparam int unsigned FILLS = 6;
@@ -261,6 +383,7 @@ package gq_top_tests;
     case (test)
       "frm_reset_state": t_reset_state(q);
       "frm_merge_alternate": t_merge_alternate(q);
+      "frm_reset_short": t_reset_short(q);
       default: begin
         gq_report::error({"unknown test ", test});
         gq_report::finish(test);

@@ -149,8 +149,10 @@ module gq_match_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       outcome_d == OUT_ALLOC |-> alloc_now == ENTRIES'(1) << target_index);
 
+  // Skip the first cycle after reset, in which the hit vector still comes from a compare stage
+  // that reset does not clear
   a_hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit_vec));
+  assert property (@(posedge clk) disable iff (!rst_n) settled_q != '0 |-> $onehot0(hit_vec));
 
   // Allocate only free entries and free only valid ones
   a_alloc_free :

@@ -29,6 +29,25 @@ module gq_rx_chk
   default clocking cb @(posedge clk);
   endclocking
 
+  // Keep recent start beats, frame ends and overflows in flops that reset clears, as it clears
+  // the stages they are checked against. A reset of any length can follow a start beat, and
+  // $past would reach back across it.
+  logic [D_RX-1:0] sof_hist;
+  logic            frame_end_q;
+  logic            overflow_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sof_hist    <= '0;
+      frame_end_q <= 1'b0;
+      overflow_q  <= 1'b0;
+    end else begin
+      sof_hist    <= {sof_hist[D_RX-2:0], sof};
+      frame_end_q <= exit_valid && exit_last;
+      overflow_q  <= overflow;
+    end
+  end
+
   // Ready follows reset, never a stall
   a_ready :
   assert property (@(posedge clk) rx_in_tready == rst_n);
@@ -46,7 +65,7 @@ module gq_rx_chk
 
   // Capture and parse results line up with the delayed beats
   a_capture_on_sof :
-  assert property (disable iff (!rst_n) cap_valid == $past(sof, D_RX));
+  assert property (disable iff (!rst_n) cap_valid == sof_hist[D_RX-1]);
   a_parse_before_last :
   assert property (disable iff (!rst_n) exit_valid && exit_last |-> $past(parse_valid));
   a_sof_is_taken :
@@ -60,7 +79,7 @@ module gq_rx_chk
   a_cut_counted :
   assert property (disable iff (!rst_n) cut |-> overflow);
   a_overflow_count :
-  assert property (disable iff (!rst_n) count_overflow == $past(overflow));
+  assert property (disable iff (!rst_n) count_overflow == overflow_q);
   a_overflow_at_exit :
   assert property (disable iff (!rst_n) overflow |-> exit_valid);
 
@@ -68,6 +87,6 @@ module gq_rx_chk
   a_request_at_end :
   assert property (disable iff (!rst_n) mreq_valid |-> $past(exit_valid && exit_last));
   a_frame_count :
-  assert property (disable iff (!rst_n) count_frames == $past(exit_valid && exit_last));
+  assert property (disable iff (!rst_n) count_frames == frame_end_q);
 
 endmodule
