@@ -7,10 +7,12 @@ and reported the faults that they could show. A second review of the plan
 added six cases (R2-1 to R2-6). Each finding changed the plan or the
 specification before the RTL was written, and each names the tests that
 cover it. R3-1 to R3-7 were found after the RTL was written, R3-1 by a
-review of the landed design and the others during the design work. For each,
-the specification and the reference model were changed together, and the RTL
-where it was at fault. Every test named here runs in ``make test``, and the
-synthesis run is ``make synth``.
+review of the landed design and the others during the design work. R4-1 to
+R4-4 were found by a later review of the landed design against the
+requirements and the specification. For each, the specification and the
+reference model were changed together, and the RTL where it was at fault.
+Every test named here runs in ``make test`` unless the row names another
+target, and the synthesis run is ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -247,3 +249,47 @@ synthesis run is ``make synth``.
        cycles.
      - every ``servo_*`` test, ``servo_inactive`` (disable, role change
        and reset in mid-update), ``make synth`` (gq_servo alone)
+   * - R4-1
+     - A 1PPS-in record (kind 7) reads 0x72600000 from ``EVQ_DATA7`` in
+       simulation and 0x12600000 on the synthesized netlist. The source
+       buffers of the event queue keep only the bits that a mask from
+       ``evq_source_fields()`` marks, and slang evaluates the enum casts
+       ``gq_event_e'('1)`` and ``gq_mclass_e'('1)`` of that mask as 1, where
+       Verilator gives all ones. Every netlist kept only ``kind[0]`` and
+       ``mcls[0]``.
+     - high
+     - The mask marks the two fields with sized all-ones values. The
+       gate-level test reads a record of every kind and every class.
+     - ``make synth-gl``
+   * - R4-2
+     - A UDP frame to port 53 with a gap after its third beat leaves with
+       its second and third beats 23 cycles after they were accepted. The
+       rewrite pipe held every UDP frame from its checksum beat until the
+       parse of the frame was final, against the invariant that non-PTP
+       frames pass at constant latency.
+     - high
+     - The acceptance point compares the UDP destination port of each beat
+       and settles once per frame whether it is PTP. The destination port
+       sits in the checksum beat or the one before it, so the verdict is
+       known before any beat could be held. Only PTP frames are held.
+     - ``frm_nonptp_gaps``, the assertions ``a_port_known`` and
+       ``a_port_class`` of ``gq_tx_chk``
+   * - R4-3
+     - ``SERVO_PARAM3``, 4, 5 and 7 read back 0xFFFFFFFF after a write of
+       all ones, where their fields allow 0x0000FFFF, 0x3FFFFFFF,
+       0x0000FF1F and 0x7FFFFFFF. The register model of the testbench had
+       the same masks, so ``reg_reset`` passed.
+     - low
+     - The four registers keep only their fields, and the model has the
+       fields and reset values of the servo parameter table.
+     - ``reg_fields``, ``reg_reset``
+   * - R4-4
+     - A reset of one cycle right after a start beat on ``rx_in``, or a
+       power-up reset of one clock edge, makes ``a_capture_on_sof`` fire on
+       legal input. Its ``$past`` reached back across the reset to a start
+       beat whose capture the reset had cleared. ``a_frame_count``,
+       ``a_overflow_count`` and ``a_hit_onehot`` had the same fault.
+     - low
+     - The checkers compare with history flops that reset clears, or skip
+       the cycle in which a stage that reset does not clear is read.
+     - ``frm_reset_short``
