@@ -25,6 +25,7 @@ module gq_tod
   localparam int unsigned QUIET_W = $clog2(QUIET_WORDS + 1);
   localparam int unsigned CHUNK_W = 32;
   localparam int unsigned CHUNKS = (TBUS_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned ECHO_W = CHUNKS * CHUNK_W;
 
   typedef struct packed {
     logic               valid;
@@ -78,7 +79,7 @@ module gq_tod
   gq_tbus_t                      drive_word;
   gq_tbus_t                      echo_a_q;
   gq_tbus_t                      echo_b_q;
-  logic         [    TBUS_W-1:0] echo_diff;
+  logic         [    ECHO_W-1:0] echo_diff;
   logic         [    CHUNKS-1:0] echo_chunk_q;
   logic                          slew_active;
   logic                          handover_err;
@@ -232,8 +233,9 @@ module gq_tod
 
   assign tbus_out  = rst_n ? drive_word : '0;
 
-  // Compare the echo with the word sent TBUS_CHIP_FLOPS cycles earlier, a word part per chunk
-  assign echo_diff = tbus_in ^ echo_b_q;
+  // Compare the echo with the word sent TBUS_CHIP_FLOPS cycles earlier, a word part per chunk.
+  // Pad the difference to whole chunks, because a part-select past its end reads X.
+  assign echo_diff = ECHO_W'(tbus_in ^ echo_b_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
