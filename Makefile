@@ -126,6 +126,17 @@ test-times:
 elab:
 	bash dv/scripts/elab.sh $(BUILD)
 
+# Run the tests of the single-port harness on the netlist that read_slang elaborates, which
+# is what synthesis reads, in place of the RTL that Verilator elaborates
+SLANG_BUILD = $(BUILD)/slang
+
+.PHONY: slang-sim
+
+slang-sim:
+	bash dv/scripts/slang_netlist.sh $(SLANG_BUILD)
+	+@GQ_TEST_HARNESS=gq_tb_single $(MAKE) --no-print-directory BUILD=$(SLANG_BUILD) \
+	  RTL_F=$(SLANG_BUILD)/gq_ptp.f CHK_F=$(SLANG_BUILD)/gq_ptp_chk.f COVERAGE=0 test
+
 # Run the planted test bugs of the mutant table
 mutants:
 	+bash dv/mutants/run_mutants.sh $(BUILD)

@@ -1651,3 +1651,131 @@ free.
 The event queue proof rests on the RAM model that the ``ram`` run proves on
 the flop array of ``gq_ram_1r1w``. The register-file macros that replace the
 array in synthesis are not covered by it.
+
+Netlist checks
+--------------
+
+Synthesis reads the RTL through slang (``read_slang`` in Yosys), while every
+simulation above elaborates it with Verilator. Where the two front ends
+differ, the netlist can be wrong while every test passes. Two checks close
+that gap. Neither runs in CI.
+
+Slang elaboration
+~~~~~~~~~~~~~~~~~
+
+``make slang-sim`` writes the design as ``read_slang`` elaborates it,
+flattened and with its arrays kept as arrays (``dv/scripts/slang_netlist.sh``,
+in ``build/slang``), builds the single-port harness on that netlist in place
+of ``rtl/gq_ptp.f`` and without the bound checkers, and runs every test of
+that harness from ``dv/tests/*_tests.txt`` with the verdicts of ``make
+test``. A test that passes on the RTL and fails here points at a construct
+that slang and Verilator elaborate differently. The testbench reads only the
+ports of ``gq_ptp_top``, so every test builds unchanged on the netlist. The
+system harness, the unit testbenches and the checkers stay on the RTL, and
+the netlist is built without ``GQ_RAM_MACROS``, so the RAM macros of
+synthesis are not part of this check.
+
+Where slang gives X, the netlist carries an X constant, and Verilator
+replaces it by a random value that is fixed for the run
+(``--x-assign unique``). Such a difference therefore fails only on some
+seeds, and a pass on one seed does not rule it out. Icarus keeps the X. You
+can run the gate-level test below on the same netlist in about a minute, and an X
+then shows wherever a checked output reads one::
+
+  iverilog -g2012 -o build/slang/gl.vvp -s gq_gl_tb build/slang/gq_ptp_top.v dv/gl/gq_gl_tb.sv
+  vvp -n build/slang/gl.vvp
+
+The table gives the cost of one run on the shared machine with ``JOBS=2``,
+while two layouts ran beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Cost
+   * - Netlist (Yosys)
+     - 6 s, 0.2 GB
+   * - Harness build
+     - Verilator 34 s, C++ 880 s of wall time (1,014 s of processor time),
+       3.3 GB at the peak, because the flat netlist compiles as one large
+       module
+   * - 81 tests
+     - 2,161 s of processor time, about 24 minutes of wall time
+   * - Whole target
+     - 39 minutes of wall time
+
+Slang once evaluated an enum cast of the unsized ``'1`` as 1 in
+``evq_source_fields``, where Verilator gives all ones, and the event queue of
+the netlist then cut bits 3:1 of every record's ``kind`` and bit 1 of its
+``mcls``. On the RTL of that version 50 of the 81 tests fail here, among them
+``tod_pps_in``, whose 1PPS record reads kind 1 instead of 7.
+
+On this version, ``tod_set_time`` fails on some seeds (1 and 8 of seeds 1 to
+8) with ``STATUS.echo_mismatch`` set. The echo compare in ``gq_tod`` reads the
+bus word in 32-bit parts, and its last part reaches 4 bits beyond the 220-bit
+word. Slang reads those bits as X, as the language defines an out-of-range
+select, and Verilator reads them as zero. The synthesized netlist sets the
+bit whenever the instance drives, which the ``STATUS`` checks of the
+gate-level test below show. See the known issues of the README.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make synth-gl`` runs ``dv/gl/gq_gl_tb.sv`` in Icarus on the netlist that
+``make synth`` wrote for ``gq_ptp_top``, with the ASAP7 cell models and the
+project's RAM macro models, from unknown state. It checks that every control
+output is known from the fourth reset cycle on, sets the time and drives the
+bus, and sends one frame each way, through the ingress buffer while
+``rx_out`` stalls. It then provokes one event record of every kind and of
+every match class, reads each one through ``EVQ_DATA0`` to ``EVQ_DATA7``,
+pops it, and compares all 256 bits with the record that the specification
+gives for the stimulus. Timestamps are computed from ``tod_*`` in the capture
+cycle with the capture arithmetic of the specification. The records of one
+step may come in any order, and the step fails when a record is missing or an
+extra one arrives. ``STATUS`` is compared once the drive has started and
+again after the events, which also checks that the echo of the instance's
+own bus word never mismatches. The test ends with the kinds and classes that
+it read and fails on any that it did not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Stimulus
+     - Records (kind, class)
+   * - Rising edge on ``pps_in``
+     - 1PPS in
+   * - Master role with ``hw_fup_en``, one two-step Sync sent twice
+     - duplicate (``SYNC_TX``) with the first timestamp
+   * - Announce with ``ts_req``
+     - transmit timestamp
+   * - One Delay_Req received twice
+     - duplicate (``DREQ_RX``)
+   * - Three early Follow_Up templates, then the third again
+     - template duplicate (``SYNC_TX``), slot 2
+   * - Announce template
+     - template drop from the engine, slot 2
+   * - Early Delay_Resp template, then a change to slave role
+     - timeouts of the second Sync (``SYNC_TX``) and of the second Delay_Req
+       (``DREQ_RX``), four orphan templates (``SYNC_TX``, ``DREQ_RX``)
+   * - Servo on, one Delay exchange, a Sync that anchors the filter, then a
+       Sync whose t1 is 1 us early
+     - servo outlier
+   * - A Sync whose t1 is 3 s ahead
+     - servo step (forced), and the epoch advances
+   * - A Sync and a Delay_Req without partner, ``AGE_TICK`` 16 and
+       ``AGE_LIMIT`` 2
+     - timeout (``SYNC_RX``), timeout (``DREQ_TX``)
+   * - Master role, 65 Delay_Reqs received
+     - store full (``DREQ_RX``)
+
+The servo's records are the cheapest that the specification allows. A forced
+step needs one Sync whose seconds differ by two or more, and an outlier needs
+a Delay exchange and an anchoring Sync before the rejected one. The run takes
+3,416 cycles, about 7 minutes of Icarus on the shared machine with 2.1 GB.
+On the netlist of the version before the sized enum marks it fails from the
+first record on, because bits 3:1 of ``kind`` and bit 1 of ``mcls`` read as
+zero there. On the netlist of this version every record matches, and the
+``STATUS`` checks fail on ``echo_mismatch``. On a copy whose echo compare
+zero-extends the word to 224 bits, the test passes.

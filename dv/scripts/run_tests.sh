@@ -6,6 +6,7 @@ mode=${2:-all}
 jobs=${GQ_TEST_JOBS:-$(nproc)}
 timeout_s=${GQ_TEST_TIMEOUT:-1800}
 known_file=dv/tests/known_issues.txt
+only_harness=${GQ_TEST_HARNESS:-}
 times_file=dv/tests/test_times.txt
 logs=$build/logs
 data=$build/cov/dat
@@ -14,12 +15,13 @@ is_known() {
   [[ -f $known_file ]] && grep -qE "^$1( |$)" "$known_file"
 }
 
-# Collect the test lines as "key harness test args"
+# Collect the test lines as "key harness test args", of one harness when GQ_TEST_HARNESS names it
 lines=()
 for list in dv/tests/*_tests.txt; do
   [[ -f $list ]] || continue
   while read -r harness test args; do
     [[ -z ${harness:-} || $harness == \#* ]] && continue
+    [[ -n $only_harness && $harness != "$only_harness" ]] && continue
     key=$test
     [[ ${args:-} =~ \+SEED=([0-9]+) ]] && key=${test}_s${BASH_REMATCH[1]}
     lines+=("$key $harness $test ${args:-}")
@@ -80,7 +82,7 @@ export -f run_one
 
 # Run the register header test, then report in list order
 report() {
-  if [[ -f sw/test/test_regs_header.c ]]; then
+  if [[ -f sw/test/test_regs_header.c && -z $only_harness ]]; then
     local ok=0
     if gcc -std=c99 -Wall -Wextra -Werror -Isw/include sw/test/test_regs_header.c \
         -o "$build/test_regs_header" > "$logs/regs_header.log" 2>&1 \

@@ -107,12 +107,13 @@ one after another. `GQ_MUTANT_JOBS` sets the number of mutant jobs.
 | `make lint` | Verilator `-Wall` and slang on the design, with and without the checkers. Waivers with reasons are in `rtl/lint/waivers.vlt`. |
 | `make test` | Builds the harnesses with coverage (`COVERAGE=0` leaves it out) and runs every test listed in `dv/tests/*_tests.txt` with assertions on, then the C header test. Prints `N passed, N failed`. The C++ is compiled at `-O1` (`SIM_OPT`), and the register unit harness, whose tests run for seconds, without optimization (`SIM_UNOPTIMIZED`). Each harness compiles only the testbench files up to the last one it uses in `dv/tb/tb_order.f`. |
 | `make elab` | Yosys `read_slang` of the whole design, failing on a latch, combinational loop, undriven or multiply driven net. |
+| `make slang-sim` | Runs every test of the single-port harness on the netlist that Yosys writes from `read_slang`, the front end of synthesis, in place of the RTL, so that a construct that slang and Verilator elaborate differently fails a test (not in CI, about 40 minutes with `JOBS=2`, see `doc/verification.rst`). |
 | `make mutants` | Runs the planted test bugs of `dv/mutants/mutants.tsv`. Each harness is built once in a copy that holds all of its rows behind a run-time selection, a row that does not fit that copy gets a copy of its own, and the rows listed as equivalent are proved (see `dv/mutants/README.rst`). |
 | `make coverage` | Merges the coverage data of the tests that passed in `make test` (or runs them first when that build had no coverage) and fails below 90% of RTL lines or branches, on a missed cover point, on a passing test without data or on an exclusion whose lines are hit or gone (see `doc/verification.rst`). |
 | `make formal` | SymbiYosys proofs of ordering, ownership and nothing lost in the FIFOs, the rx buffer, the event queue and its RAM, the template slots and the match store, and of the counters' wrap and read latency (see `doc/verification.rst`). |
 | `make synth` | ASAP7 synthesis in the OpenROAD flow and timing at the slow and fast corners, of the whole core and of each unit alone (not in CI). |
 | `make pnr` | The stock OpenROAD flow on each unit through its block in `syn/blocks/` (`UNIT=gq_fup` for one), checked by `syn/check_pnr.py` for routed nets, router DRC and setup and hold slack at WC and BC (not in CI). |
-| `make synth-gl` | The synthesized netlist in Icarus from unknown state, with one short test (not in CI). |
+| `make synth-gl` | The synthesized netlist in Icarus from unknown state, with one test of reset, a frame each way and one event record of every kind and match class (not in CI). |
 
 ### Run time
 
@@ -156,8 +157,9 @@ block in `syn/blocks/`, and times the whole core before placement at the slow
 (WC) and fast (BC) corners with resets untimed. Areas include the RAM macros.
 Every RAM over 4,096 bits sits in `fakeregfile_64x64` or `fakeregfile_128x64`
 macros behind `gq_ram_1r1w`. The figures below come from `make synth` on
-this version, which took 27 minutes on the shared machine, and `make
-synth-gl` passes on its netlist.
+this version, which took 27 minutes on the shared machine. On the netlist of
+this version `make synth-gl` fails at its `STATUS` checks (see Known
+issues).
 
 | Whole core | Before the area changes | Now |
 | --- | --- | --- |
@@ -341,7 +343,7 @@ slack than the full store would have (about 180 ps more in synthesis).
 | Planted test bugs, all 30 rows | every row killed, proved equivalent or one of two waivers | 24 killed, 4 proved equivalent (M14, M18, M19, M26), 2 waived (M03, M04) | `make mutants` |
 | Cells and area after synthesis, whole core | none given | 208,720 cells, 38,755 um², 30 RAM macros | `make synth` |
 | Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 275 ps (servo), every unit path group positive | `make synth` |
-| Synthesized netlist from unknown state in Icarus | controls known after reset, one test passes | passes on the netlist of this version | `make synth-gl` |
+| Synthesized netlist from unknown state in Icarus | controls known after reset, every event kind and match class read as specified, the test passes | every record matches on the netlist of `gq_ptp_top` of this version, but `STATUS.echo_mismatch` is set (see Known issues), so the test fails | `make synth-gl` |
 | Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 gq_fup, gq_tod, gq_servo, gq_rx and gq_tx pass (setup slack 29 ps or more, hold 0.1 ps or more); gq_regs and gq_match (at 8 entries) have not been laid out | `make pnr` |
 
 ## Known issues
@@ -371,6 +373,14 @@ is empty.
   the match store's at 4 entries. The event queue's proofs replace its RAM by a one-bit model,
   which a separate run proves on the flop array of `gq_ram_1r1w`, not on the
   macros. The M26 equivalence proof runs on the match block at 4 entries.
+- The echo compare in `gq_tod` reads the 220-bit bus word in 32-bit parts,
+  and its last part reaches 4 bits beyond the word. Verilator reads those
+  bits as zero. Slang, the front end of synthesis, reads them as X, and the
+  synthesized netlist sets `STATUS.echo_mismatch` as soon as the instance
+  drives, so `make synth-gl` fails at its two `STATUS` checks (every event
+  record matches) and `make slang-sim` fails `tod_set_time` on some seeds (1
+  and 8 of 1 to 8). Zero-extending the compared word to 224 bits makes
+  `make synth-gl` pass on a copy.
 - Both stream paths store `tkeep` as a last-byte index, so `rx_in` and
   `tx_in` must keep the `tkeep` rule of the specification (all ones except
   on the last beat, contiguous from bit 0 there). `gq_rx_chk` and `gq_tx_chk`
