@@ -1792,19 +1792,16 @@ while two layouts ran beside it.
    * - Whole target
      - 39 minutes of wall time
 
-Slang once evaluated an enum cast of the unsized ``'1`` as 1 in
-``evq_source_fields``, where Verilator gives all ones, and the event queue of
-the netlist then cut bits 3:1 of every record's ``kind`` and bit 1 of its
-``mcls``. On the RTL of that version 50 of the 81 tests fail here, among them
-``tod_pps_in``, whose 1PPS record reads kind 1 instead of 7.
-
-On this version, ``tod_set_time`` fails on some seeds (1 and 8 of seeds 1 to
-8) with ``STATUS.echo_mismatch`` set. The echo compare in ``gq_tod`` reads the
-bus word in 32-bit parts, and its last part reaches 4 bits beyond the 220-bit
-word. Slang reads those bits as X, as the language defines an out-of-range
-select, and Verilator reads them as zero. The synthesized netlist sets the
-bit whenever the instance drives, which the ``STATUS`` checks of the
-gate-level test below show. See the known issues of the README.
+The check was run on the RTL before two repairs of constructs that slang
+and Verilator elaborate differently. With an enum cast of the unsized ``'1``
+in ``evq_source_fields``, which slang evaluates as 1 where Verilator gives all
+ones, 50 of the 81 tests of that version fail, among them ``tod_pps_in``,
+whose 1PPS record reads kind 1 instead of 7. With an echo compare in
+``gq_tod`` whose last 32-bit part reached 4 bits beyond the 220-bit bus word,
+which slang reads as X and Verilator as zero, ``tod_set_time`` fails on seeds
+1 and 8 of seeds 1 to 8 with ``STATUS.echo_mismatch`` set. Such an X shows
+only on some seeds here, so the gate-level test below, whose ``STATUS``
+checks fail on that netlist every time, covers it as well.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
@@ -1861,8 +1858,8 @@ The servo's records are the cheapest that the specification allows. A forced
 step needs one Sync whose seconds differ by two or more, and an outlier needs
 a Delay exchange and an anchoring Sync before the rejected one. The run takes
 3,416 cycles, about 7 minutes of Icarus on the shared machine with 2.1 GB.
-On the netlist of the version before the sized enum marks it fails from the
-first record on, because bits 3:1 of ``kind`` and bit 1 of ``mcls`` read as
-zero there. On the netlist of this version every record matches, and the
-``STATUS`` checks fail on ``echo_mismatch``. On a copy whose echo compare
-zero-extends the word to 224 bits, the test passes.
+On the netlist of the RTL before the sized enum marks it fails from the first
+record on, because bits 3:1 of ``kind`` and bit 1 of ``mcls`` read as zero
+there. On the netlist of the RTL before the echo compare was padded to whole
+parts, every record matches and the two ``STATUS`` checks fail on
+``echo_mismatch``.
