@@ -164,26 +164,25 @@ block in `syn/blocks/`, and times the whole core before placement at the slow
 (WC) and fast (BC) corners with resets untimed. Areas include the RAM macros.
 Every RAM over 4,096 bits sits in `fakeregfile_64x64` or `fakeregfile_128x64`
 macros behind `gq_ram_1r1w`. The figures below come from `make synth` on
-this version, which took 27 minutes on the shared machine. On the netlist of
-this version `make synth-gl` fails at its `STATUS` checks (see Known
-issues).
+this version, which took 24 minutes on the shared machine beside two
+layouts.
 
 | Whole core | Before the area changes | Now |
 | --- | --- | --- |
-| Cells | 281,929 | 208,720 |
-| Area | 45,434 um² | 38,755 um² |
+| Cells | 281,929 | 208,693 |
+| Area | 45,434 um² | 38,789 um² |
 | RAM macros | 18 | 30 (25 x 64x64, 5 x 128x64) |
-| Worst setup slack, WC, before placement | 240 ps (servo) | 275 ps (servo) |
+| Worst setup slack, WC, before placement | 240 ps (servo) | 328 ps (egress checksum update) |
 
 | Unit | Cells before | Cells now | Flops now | Area now | RAM macros now |
 | --- | --- | --- | --- | --- | --- |
 | gq_fup | 19,869 | 19,869 | 3,725 | 3,840 um² | 4 (128x64) |
 | gq_servo | 44,962 | 28,112 | 3,591 | 3,996 um² | 1 (128x64) |
-| gq_tod | 17,985 | 16,807 | 4,180 | 2,752 um² | 0 |
+| gq_tod | 17,985 | 16,866 | 4,234 | 2,773 um² | 0 |
 | gq_rx | 19,049 | 18,956 | 4,573 | 4,405 um² | 6 (64x64) |
-| gq_tx | 54,781 | 31,023 | 6,893 | 5,701 um² | 4 (64x64) |
+| gq_tx | 54,781 | 31,707 | 6,933 | 5,769 um² | 4 (64x64) |
 | gq_match | 99,754 | 69,159 | 14,616 | 13,210 um² | 11 (64x64) |
-| gq_regs | 51,245 | 29,388 | 6,173 | 5,489 um² | 4 (64x64) |
+| gq_regs | 51,245 | 30,162 | 6,211 | 5,531 um² | 4 (64x64) |
 
 The storage changes behind these figures are in the design review (R3-4 to
 R3-7). The request records, the event queue's source buffers and the time
@@ -348,8 +347,8 @@ slack than the full store would have (about 180 ps more in synthesis).
 | RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,724 of 2,728), 100% of branches (730 of 730), 141 of 141 cover points | `make coverage` |
 | Formal runs | every run passes | 20 of 20 pass: 18 proved by k-induction, 2 bounded to 8 cycles (see known issues) | `make formal` |
 | Planted test bugs, all 30 rows | every row killed, proved equivalent or one of two waivers | 24 killed, 4 proved equivalent (M14, M18, M19, M26), 2 waived (M03, M04) | `make mutants` |
-| Cells and area after synthesis, whole core | none given | 208,720 cells, 38,755 um², 30 RAM macros | `make synth` |
-| Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 275 ps (servo), every unit path group positive | `make synth` |
+| Cells and area after synthesis, whole core | none given | 208,693 cells, 38,789 um², 30 RAM macros | `make synth` |
+| Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 328 ps (egress checksum update), every unit path group positive | `make synth` |
 | Synthesized netlist from unknown state in Icarus | controls known after reset, every event kind and match class read as specified, the test passes | every record matches on the netlist of `gq_ptp_top` of this version, but `STATUS.echo_mismatch` is set (see Known issues), so the test fails | `make synth-gl` |
 | Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 gq_fup, gq_tod, gq_servo, gq_rx and gq_tx pass (setup slack 29 ps or more, hold 0.1 ps or more); gq_regs and gq_match (at 8 entries) have not been laid out | `make pnr` |
 
