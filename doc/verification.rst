@@ -1792,7 +1792,8 @@ while two layouts ran beside it.
    * - Whole target
      - 39 minutes of wall time
 
-The check was run on the RTL before two repairs of constructs that slang
+On this version all 84 tests of the single-port harness pass in ``make
+slang-sim``. The check was run on the RTL before two repairs of constructs that slang
 and Verilator elaborate differently. With an enum cast of the unsized ``'1``
 in ``evq_source_fields``, which slang evaluates as 1 where Verilator gives all
 ones, 50 of the 81 tests of that version fail, among them ``tod_pps_in``,
