@@ -350,7 +350,7 @@ slack than the full store would have (about 180 ps more in synthesis).
 | Cells and area after synthesis, whole core | none given | 208,693 cells, 38,789 um², 30 RAM macros | `make synth` |
 | Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 328 ps (egress checksum update), every unit path group positive | `make synth` |
 | Single-port tests on the design as slang, the front end of synthesis, elaborates it | every test passes | 84 of 84 pass | `make slang-sim` |
-| Synthesized netlist from unknown state in Icarus | controls known after reset, every event kind and match class read as specified, the test passes | every record matches on the netlist of `gq_ptp_top` of this version, but `STATUS.echo_mismatch` is set (see Known issues), so the test fails | `make synth-gl` |
+| Synthesized netlist from unknown state in Icarus | controls known after reset, every event kind and match class read as specified, the test passes | passes on the netlist of this version: every control output known from the fourth reset cycle, all 10 kinds and 4 classes match, `STATUS` as specified | `make synth-gl` |
 | Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 gq_fup, gq_tod, gq_servo, gq_rx and gq_tx pass (setup slack 29 ps or more, hold 0.1 ps or more); gq_regs and gq_match (at 8 entries) have not been laid out | `make pnr` |
 
 ## Known issues
