@@ -303,33 +303,29 @@ shared machine, with other builds and simulations running beside them.
 | gq_tod | full | none | 18,538 | 2,933 um² | 174 / 410 ps | 26 / 21 ps | 0 | 122 min, 6.8 GB | `make pnr UNIT=gq_tod` |
 | gq_servo | full | none | 28,615 and 1 RAM macro | 4,082 um² | 96 / 390 ps | 26.5 / 16.5 ps | 0 | 157 min, 10.2 GB | `make pnr UNIT=gq_servo` |
 | gq_rx | full | 1 site | 20,964 and 6 RAM macros | 4,645 um² | 400 / 572 ps | 2.1 / 3.7 ps | 0 | 138 min, 9.4 GB | `make pnr UNIT=gq_rx` |
-| gq_tx | full | 1 site | 34,219 and 4 RAM macros | 6,082 um² | 29 / 546 ps | 45 / 3.7 ps | 0 | 88 min, 12.4 GB | `make pnr UNIT=gq_tx` |
+| gq_tx | full | 1 site | 34,981 and 4 RAM macros | 6,147 um² | 40 / 418 ps | 35.8 / 11.4 ps | 0 | 146 min (see below), 13.2 GB | `make pnr UNIT=gq_tx` |
+| gq_regs | full | 1 site | 34,923 and 4 RAM macros | 6,008 um² | 94 / 410 ps | 35.9 / 23.4 ps | 0 | 142 min, 12.1 GB | `make pnr UNIT=gq_regs` |
 
-All five layouts were made from the RTL of this version. The gq_fup, gq_tod
-and gq_servo layouts used the configuration from before the cell padding, so
-`make pnr` on this version places their cells differently. The gq_rx layout
-used this version's configuration without the hold margin below, and ran
-beside the first gq_tx layout and the simulation builds of the test work,
-with a load average of 20 to 33 on the eight cores.
+The gq_tx and gq_regs layouts were made from the RTL of this version, and
+ran side by side with the simulation builds of the test work. The gq_tx
+detailed router was stopped for 75 minutes while the gq_regs router held its
+peak memory, so that the two peaks did not meet in the 24 GB of the machine.
+The run time in the table leaves that pause out (221 minutes of wall time in
+all). The gq_fup, gq_servo and gq_rx layouts were made from the RTL of the
+version before, whose synthesis of those three units gives the same cell
+counts as this version's. They and the earlier gq_tod layout used the
+configuration from before the cell padding and the hold margin (gq_rx had
+the padding), so `make pnr` on this version places their cells differently.
 
-The first gq_tx layout, without a hold margin, routed every net with no DRC
-violation and met setup at both corners and hold at WC, but 48 write pins of
-the egress pipe's RAM macros were up to 12.6 ps short of hold at BC (185.7 ps
-in all). Their data comes from `tx_in` through one multiplexer, hold repair
-after clock tree synthesis had found no violation, and the shortfall showed
-only with the extracted parasitics after routing. `syn/config.mk` now sets
-`HOLD_SLACK_MARGIN` to 20 ps, so that repair leaves room for that difference.
-The gq_tx layout in the table was run again from clock tree synthesis with
-that margin on the placement of the first run, which the margin does not
-change (the floorplan takes the lesser of the margin and zero). Its run time
-is that of the first run's synthesis and placement and the rerun's 56
-minutes.
+`syn/config.mk` sets `HOLD_SLACK_MARGIN` to 20 ps. Without it, an earlier
+gq_tx layout left 48 write pins of the egress pipe's RAM macros up to 12.6 ps
+short of hold at BC after routing and extraction, although hold repair after
+clock tree synthesis had found no violation. Their data comes from `tx_in`
+through one multiplexer.
 
-gq_regs synthesizes to 29,388 cells and is meant to be laid out whole, but
-has not been laid out yet. gq_match (69,159 cells) is
-past what the router can hold here. `make pnr UNIT=gq_match` lays it out at 8
-entries with its entry RAMs at 64 words (30,758 cells after synthesis), and
-has not been run yet. 16 entries (36,274 cells) were not chosen because the
+gq_match (69,159 cells) is past what the router can hold here. `make pnr
+UNIT=gq_match` lays it out at 8 entries with its entry RAMs at 64 words
+(30,758 cells after synthesis), and has not been run yet. 16 entries (36,274 cells) were not chosen because the
 layouts so far added about a tenth to the cells of synthesis, which would
 bring that size to about 40,000. With fewer entries the free-entry pick is
 shallower, so on the paths through it the reduced layout shows more setup
