@@ -124,38 +124,30 @@ proofs and the mutants use the flop-array build only.
 
 ### Run time
 
-`.ci/run` was timed with `/usr/bin/time` on clean clones of this version with
-an empty HOME, on the eight-core machine here. The two-core run was held to
-two cores with `taskset`, so `nproc` reported two, and no other process ran
-on them. Its processor time is the busy time of those two cores from
-`/proc/stat`, because the z3 processes that the simulator starts for
-`randomize()` are never waited for, so `/usr/bin/time` leaves them out. A
-layout of gq_tx and a simulation build ran on the other six cores. The
-eight-core run used every core while the gq_tx layout ran on four of them,
-so it is slower than on an idle machine. The Debian packages were already
-installed, so the install step took seconds.
+`.ci/run` was timed with `/usr/bin/time` on a clean clone of this version
+with an empty HOME, on the eight-core machine here, held to four of its cores
+with `taskset`, so `nproc` reported four. The gq_tod layout ran on the other
+four cores. The processor time that `/usr/bin/time` gives leaves out the z3
+processes that the simulator starts for `randomize()`, because they are
+never waited for, so the table also gives the busy time of the four cores
+from `/proc/stat`. That figure can include a few minutes of the gq_tx
+layout's last steps, which were not held to the other cores. The Debian
+packages were already installed, so the install step took seconds. This
+version was not timed on two cores. From its processor time, a two-core run
+should take about an hour.
 
 | Version | Cores | Wall time | Processor time | Target | Make target |
 | --- | --- | --- | --- | --- | --- |
-| This version (147 simulation tests, 30 mutant rows, 20 formal runs) | 2 | 37.1 min | 4,435 s (74 min) | under 75 min | `.ci/run` (`make check`) |
-| This version, with a layout on four of the cores | 8 | 18.7 min | 4,188 s without z3 | about 30 min | `.ci/run` (`make check`) |
-| The version before this one (142 simulation tests), idle machine | 8 | 37 min | 10,176 s | about 30 min | `.ci/run` |
-| An earlier version (127 simulation tests), loaded machine | 2 | 98.6 min | 8,702 s without z3 | under 75 min | `.ci/run` |
+| This version (150 simulation tests, 30 mutant rows, 20 formal runs), a layout on the other four cores | 4 | 32.1 min | 6,115 s without z3, 7,102 s of busy core time | about 30 min | `.ci/run` (`make check`) |
+| The version before this one (147 simulation tests) | 2 | 37.1 min | 4,435 s (74 min) | under 75 min | `.ci/run` (`make check`) |
+| The version before this one, with a layout on four of the cores | 8 | 18.7 min | 4,188 s without z3 | about 30 min | `.ci/run` (`make check`) |
 
 `make check` keeps the cores busy from the first build to the last mutant.
 The tests of a harness start as soon as it is built, the longest first, and
 the proofs and the mutant copies take the jobs that the tests leave free once
-every harness is built. In the two-core run the five harness builds took
-1,116 s of processor time (`gq_tb_single` 602 s and `gq_tb_system` 369 s,
-Verilator and C++ at `-O1` together), and the four mutant schemata 325 s.
-
-The savings against the version before come from these changes. The C++ of
-the harnesses is compiled at `-O1` instead of `-Os`, which halves the build
-of the system harness and speeds up the tests, and each harness compiles only
-the testbench files that it uses. `make mutants` builds each harness once with
-all of its rows behind a run-time selection (see `dv/mutants/README.rst`),
-where it built a copy per row before. The random frame tests call the
-constraint solver less often, and the stages share one pool of jobs.
+every harness is built. In the four-core run the five harness builds took
+1,624 s of user time in the C++ compiler (`gq_tb_single` 818 s
+and `gq_tb_system` 572 s), and the four mutant schemata 346 s.
 
 ## Synthesis
 
@@ -339,8 +331,8 @@ slack than the full store would have (about 180 ps more in synthesis).
 | Locked time error against a grandmaster, 20 us Syncs | < 2 ns peak | 0.037 ns (+100 ppm, 1 s off), 0.030 ns (+100 ppm, 10 us off), 0.036 ns (-100 ppm, 1 s off), 0.016 ns (-100 ppm, 10 us off); 0.004 and 0.006 ns on either side of a raised step threshold, 0.004 ns with one outlier | `make test` (`lock_*`) |
 | Servo against a float64 Kalman filter, 4,096 updates | 0.1 ns, 0.01 ppb | worst 0.000015 ns and 0.000040 ppb over the servo unit tests, at Sync intervals from 20 us to 1 s | `make test` (`servo_*`) |
 | Servo acquisition from reset, +-100 ppm and 1 s off, 20 us, 62.5 ms and 1 s Syncs | at most one step, locked from the fifth Sync (specification) | one step, no rejected sample, locked from Sync 5 in every case, 0.20 to 0.59 ns peak after lock | `make test` (`servo_acquire_*`) |
-| Simulation tests and the C header test | every test passes | 147 simulation tests and the header test pass, each simulation from random initial state | `make test` |
-| RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,724 of 2,728), 100% of branches (730 of 730), 141 of 141 cover points | `make coverage` |
+| Simulation tests and the C header test | every test passes | 150 simulation tests and the header test pass, each simulation from random initial state | `make test` |
+| RTL line and branch coverage of the passing tests | >= 90% | 99.9% of lines (2,754 of 2,758), 100% of branches (738 of 738), 141 of 141 cover points | `make coverage` |
 | Formal runs | every run passes | 20 of 20 pass: 18 proved by k-induction, 2 bounded to 8 cycles (see known issues) | `make formal` |
 | Planted test bugs, all 30 rows | every row killed, proved equivalent or one of two waivers | 24 killed, 4 proved equivalent (M14, M18, M19, M26), 2 waived (M03, M04) | `make mutants` |
 | Cells and area after synthesis, whole core | none given | 208,693 cells, 38,789 um², 30 RAM macros | `make synth` |
