@@ -347,11 +347,10 @@ Tests that fail are listed in `dv/tests/known_issues.txt`. `make test` runs
 them, reports them as known, and does not fail on them. In this version it
 is empty.
 
-- Release: this version is not a release. Two of the seven units (gq_regs,
-  and gq_match at its reduced size) have not been laid out (see Place and
-  route), so `make pnr` has not yet passed for every unit. The gq_fup, gq_tod,
-  gq_servo and gq_rx layouts were made without the hold margin that
-  `syn/config.mk` now sets.
+- Release: this version is not a release. gq_match at its reduced size has
+  not been laid out (see Place and route), so `make pnr` has not yet passed
+  for every unit. The gq_fup, gq_servo and gq_rx layouts were made without
+  the hold margin that `syn/config.mk` now sets.
 - Set-time epoch: after a reset of the driver, software must copy
   `TIME_STATE.epoch` of an instance with valid time into `SET_SEC_HI[19:16]`
   before the set-time that restarts the bus. Without that copy, the change of
@@ -372,9 +371,9 @@ is empty.
   run on the flop-array build only. In the macro build that is taped out,
   the macro branch of `gq_ram_1r1w` (its tiles, the padding of the last tile
   and the port wiring) is simulated only by `make synth-gl`, which runs one
-  short test on the netlist and is not in CI, and no proof covers it. A
+  test on the netlist and is not in CI, and no proof covers it. A
   simulation of that build would need harness builds of its own (the five
-  harness builds take 1,116 s of processor time in the two-core run), and
+  harness builds take about 1,600 s of processor time), and
   its macros would still be the models in `syn/models/`, because the
   platform's Verilog models of the macros have other ports than their
   liberty cells.
@@ -382,6 +381,19 @@ is empty.
   (X), so `make elab` finds an undriven net but not an undriven `logic`
   variable. Verilator's `UNDRIVEN` warning in `make lint` finds those, in
   both builds.
+- Front ends: `make slang-sim` runs only the single-port harness, without
+  the checkers and on the flop-array build, and it is not in CI. Where slang
+  gives X, Verilator picks a random value for the run, so such a difference
+  fails only on some seeds there. The gate-level test of `make synth-gl`
+  keeps the X, but checks only what it reads. The formal harness of the
+  event queue builds its expected field mask with `evq_source_fields()`,
+  the function that the design uses.
+- Frame model: the testbench's parser model finds the UDP header of an IPv4
+  frame with IHL below 5 at 4 x IHL bytes, where the specification takes the
+  IPv4 header as 20 bytes long. Such a frame is malformed and passes
+  unchanged, so only the fields that the model reads from a malformed frame
+  can differ, and whether a test compares them for such a frame was not
+  checked.
 - Both stream paths store `tkeep` as a last-byte index, so `rx_in` and
   `tx_in` must keep the `tkeep` rule of the specification (all ones except
   on the last beat, contiguous from bit 0 there). `gq_rx_chk` and `gq_tx_chk`
@@ -409,8 +421,8 @@ is empty.
   test `match_payload_bound` fails with a 4-word buffer but not with an
   8-word one, so the depth of 12 rests on the bound in the design review
   (R3-6). The servo's 32 registers use 32 of the 128 words of its macro.
-- Check time: `.ci/run` took 37.1 minutes on two cores and 18.7 minutes on
-  eight (see Run time). Note
-  that the processor time that `/usr/bin/time` gives for a test leaves out
+- Check time: `.ci/run` took 32.1 minutes on four cores with a layout on
+  the other four (see Run time), and this version was not timed on two
+  cores. Note that the processor time that `/usr/bin/time` gives for a test leaves out
   the z3 processes of `randomize()`, which are most of the time of the random
   frame tests.
