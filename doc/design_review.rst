@@ -9,7 +9,8 @@ specification before the RTL was written, and each names the tests that
 cover it. R3-1 to R3-7 were found after the RTL was written, R3-1 by a
 review of the landed design and the others during the design work. R4-1 to
 R4-4 were found by a later review of the landed design against the
-requirements and the specification. For each, the specification and the
+requirements and the specification, and R4-5 by ``make slang-sim``, which
+that review asked for. For each, the specification and the
 reference model were changed together, and the RTL where it was at fault.
 Every test named here runs in ``make test`` unless the row names another
 target, and the synthesis run is ``make synth``.
@@ -260,7 +261,7 @@ target, and the synthesis run is ``make synth``.
      - high
      - The mask marks the two fields with sized all-ones values. The
        gate-level test reads a record of every kind and every class.
-     - ``make synth-gl``
+     - ``make synth-gl``, ``make slang-sim``
    * - R4-2
      - A UDP frame to port 53 with a gap after its third beat leaves with
        its second and third beats 23 cycles after they were accepted. The
@@ -293,3 +294,12 @@ target, and the synthesis run is ``make synth``.
      - The checkers compare with history flops that reset clears, or skip
        the cycle in which a stage that reset does not clear is read.
      - ``frm_reset_short``
+   * - R4-5
+     - The time counter compares the echo of its bus word in 32-bit parts,
+       and the last part reached 4 bits past the 220-bit word. Verilator
+       reads those bits as zero, slang as X, so every netlist set
+       ``STATUS.echo_mismatch`` while the instance drove.
+     - medium
+     - The compared difference is padded with zeros to whole parts.
+     - ``make synth-gl`` (``STATUS`` while driving and after the events),
+       ``make slang-sim`` (``tod_set_time`` on some seeds)
