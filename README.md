@@ -292,22 +292,25 @@ shared machine, with other builds and simulations running beside them.
 | Unit | Size | Padding | Cells | Area | Setup WNS WC / BC | Hold WNS WC / BC | DRC | Run time, peak memory | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | gq_fup | full | none | 21,937 and 4 RAM macros | 4,059 um² | 328 / 768 ps | 52 / 0.1 ps | 0 | 141 min, 7.8 GB | `make pnr UNIT=gq_fup` |
-| gq_tod | full | none | 18,538 | 2,933 um² | 174 / 410 ps | 26 / 21 ps | 0 | 122 min, 6.8 GB | `make pnr UNIT=gq_tod` |
+| gq_tod | full | 1 site | 18,651 | 2,959 um² | 161 / 438 ps | 30.6 / 22.1 ps | 0 | 37 min, 6.9 GB | `make pnr UNIT=gq_tod` |
 | gq_servo | full | none | 28,615 and 1 RAM macro | 4,082 um² | 96 / 390 ps | 26.5 / 16.5 ps | 0 | 157 min, 10.2 GB | `make pnr UNIT=gq_servo` |
 | gq_rx | full | 1 site | 20,964 and 6 RAM macros | 4,645 um² | 400 / 572 ps | 2.1 / 3.7 ps | 0 | 138 min, 9.4 GB | `make pnr UNIT=gq_rx` |
 | gq_tx | full | 1 site | 34,981 and 4 RAM macros | 6,147 um² | 40 / 418 ps | 35.8 / 11.4 ps | 0 | 146 min (see below), 13.2 GB | `make pnr UNIT=gq_tx` |
 | gq_regs | full | 1 site | 34,923 and 4 RAM macros | 6,008 um² | 94 / 410 ps | 35.9 / 23.4 ps | 0 | 142 min, 12.1 GB | `make pnr UNIT=gq_regs` |
 
-The gq_tx and gq_regs layouts were made from the RTL of this version, and
-ran side by side with the simulation builds of the test work. The gq_tx
-detailed router was stopped for 75 minutes while the gq_regs router held its
-peak memory, so that the two peaks did not meet in the 24 GB of the machine.
-The run time in the table leaves that pause out (221 minutes of wall time in
-all). The gq_fup, gq_servo and gq_rx layouts were made from the RTL of the
-version before, whose synthesis of those three units gives the same cell
-counts as this version's. They and the earlier gq_tod layout used the
-configuration from before the cell padding and the hold margin (gq_rx had
-the padding), so `make pnr` on this version places their cells differently.
+The gq_tx, gq_regs and gq_tod layouts were made from the RTL and the
+configuration of this version, and ran beside each other and the simulation
+builds of the test work. The gq_tx detailed router was stopped for 75
+minutes while the gq_regs router held its peak memory, so that the two peaks
+did not meet in the 24 GB of the machine, and the run time in the table
+leaves that pause out (221 minutes of wall time in all). The first detailed
+routing of gq_tod was ended for the same reason and run again from global
+routing, and its run time is that of the flow steps that finished. The
+gq_fup, gq_servo and gq_rx layouts were made from the RTL of the version
+before, whose synthesis of those three units gives the same cell counts as
+this version's. They used the configuration from before the hold margin, and
+gq_fup and gq_servo also from before the cell padding, so `make pnr` on this
+version places their cells differently.
 
 `syn/config.mk` sets `HOLD_SLACK_MARGIN` to 20 ps. Without it, an earlier
 gq_tx layout left 48 write pins of the egress pipe's RAM macros up to 12.6 ps
@@ -339,7 +342,7 @@ slack than the full store would have (about 180 ps more in synthesis).
 | Worst setup slack at 600 MHz, slow corner, before placement | >= 0 | 328 ps (egress checksum update), every unit path group positive | `make synth` |
 | Single-port tests on the design as slang, the front end of synthesis, elaborates it | every test passes | 84 of 84 pass | `make slang-sim` |
 | Synthesized netlist from unknown state in Icarus | controls known after reset, every event kind and match class read as specified, the test passes | passes on the netlist of this version: every control output known from the fourth reset cycle, all 10 kinds and 4 classes match, `STATUS` as specified | `make synth-gl` |
-| Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 gq_fup, gq_tod, gq_servo, gq_rx and gq_tx pass (setup slack 29 ps or more, hold 0.1 ps or more); gq_regs and gq_match (at 8 entries) have not been laid out | `make pnr` |
+| Layout per unit, 600 MHz, WC and BC | every net routed, no DRC violation, setup and hold slack >= 0 | gq_fup, gq_tod, gq_servo, gq_rx, gq_tx and gq_regs pass (setup slack 40 ps or more, hold 0.1 ps or more); gq_match (at 8 entries) has not been laid out | `make pnr` |
 
 ## Known issues
 
