@@ -304,8 +304,9 @@ builds of the test work. The gq_tx detailed router was stopped for 75
 minutes while the gq_regs router held its peak memory, so that the two peaks
 did not meet in the 24 GB of the machine, and the run time in the table
 leaves that pause out (221 minutes of wall time in all). The first detailed
-routing of gq_tod was ended for the same reason and run again from global
-routing, and its run time is that of the flow steps that finished. The
+routing of gq_tod was ended for the same reason and run again on the result
+of its global routing, and its run time is that of the flow steps that
+finished. The
 gq_fup, gq_servo and gq_rx layouts were made from the RTL of the version
 before, whose synthesis of those three units gives the same cell counts as
 this version's. They used the configuration from before the hold margin, and
